@@ -1,0 +1,146 @@
+// Layout configuration of the block: 4 SHA engines, 32 chunk buffers, 64 task
+// tags and a 32 KiB metadata cache, for place and route unit by unit.
+
+module cbg_top_layout
+  import cbg_pkg::*;
+#(
+    parameter cbg_cfg_t Cfg = CbgCfgLayout
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // BAR0 AXI4-Lite slave
+    input  logic        s_bar_awvalid,
+    output logic        s_bar_awready,
+    input  logic [15:0] s_bar_awaddr,
+    input  logic        s_bar_wvalid,
+    output logic        s_bar_wready,
+    input  logic [31:0] s_bar_wdata,
+    input  logic [ 3:0] s_bar_wstrb,
+    output logic        s_bar_bvalid,
+    input  logic        s_bar_bready,
+    output logic [ 1:0] s_bar_bresp,
+    input  logic        s_bar_arvalid,
+    output logic        s_bar_arready,
+    input  logic [15:0] s_bar_araddr,
+    output logic        s_bar_rvalid,
+    input  logic        s_bar_rready,
+    output logic [31:0] s_bar_rdata,
+    output logic [ 1:0] s_bar_rresp,
+
+    // Host DMA AXI4 master
+    output logic                 m_host_awvalid,
+    input  logic                 m_host_awready,
+    output logic [  HostIdW-1:0] m_host_awid,
+    output logic [HostAddrW-1:0] m_host_awaddr,
+    output logic [          7:0] m_host_awlen,
+    output logic [          2:0] m_host_awsize,
+    output logic [          1:0] m_host_awburst,
+    output logic                 m_host_wvalid,
+    input  logic                 m_host_wready,
+    output logic [    LineW-1:0] m_host_wdata,
+    output logic [LineBytes-1:0] m_host_wstrb,
+    output logic                 m_host_wlast,
+    input  logic                 m_host_bvalid,
+    output logic                 m_host_bready,
+    input  logic [  HostIdW-1:0] m_host_bid,
+    input  logic [          1:0] m_host_bresp,
+    output logic                 m_host_arvalid,
+    input  logic                 m_host_arready,
+    output logic [  HostIdW-1:0] m_host_arid,
+    output logic [HostAddrW-1:0] m_host_araddr,
+    output logic [          7:0] m_host_arlen,
+    output logic [          2:0] m_host_arsize,
+    output logic [          1:0] m_host_arburst,
+    input  logic                 m_host_rvalid,
+    output logic                 m_host_rready,
+    input  logic [  HostIdW-1:0] m_host_rid,
+    input  logic [    LineW-1:0] m_host_rdata,
+    input  logic [          1:0] m_host_rresp,
+    input  logic                 m_host_rlast,
+
+    // MSI-X vector requests
+    output logic               msix_valid,
+    input  logic               msix_ready,
+    output logic [VectorW-1:0] msix_vector,
+
+    // Card DRAM AXI4 master
+    output logic                   m_dram_awvalid,
+    input  logic                   m_dram_awready,
+    output logic [Cfg.DramIdW-1:0] m_dram_awid,
+    output logic [  DramAddrW-1:0] m_dram_awaddr,
+    output logic [            7:0] m_dram_awlen,
+    output logic [            2:0] m_dram_awsize,
+    output logic [            1:0] m_dram_awburst,
+    output logic                   m_dram_wvalid,
+    input  logic                   m_dram_wready,
+    output logic [  DramDataW-1:0] m_dram_wdata,
+    output logic [DramDataW/8-1:0] m_dram_wstrb,
+    output logic                   m_dram_wlast,
+    input  logic                   m_dram_bvalid,
+    output logic                   m_dram_bready,
+    input  logic [Cfg.DramIdW-1:0] m_dram_bid,
+    input  logic [            1:0] m_dram_bresp,
+    output logic                   m_dram_arvalid,
+    input  logic                   m_dram_arready,
+    output logic [Cfg.DramIdW-1:0] m_dram_arid,
+    output logic [  DramAddrW-1:0] m_dram_araddr,
+    output logic [            7:0] m_dram_arlen,
+    output logic [            2:0] m_dram_arsize,
+    output logic [            1:0] m_dram_arburst,
+    input  logic                   m_dram_rvalid,
+    output logic                   m_dram_rready,
+    input  logic [Cfg.DramIdW-1:0] m_dram_rid,
+    input  logic [  DramDataW-1:0] m_dram_rdata,
+    input  logic [            1:0] m_dram_rresp,
+    input  logic                   m_dram_rlast,
+
+    // Flash back end: command and completion queues
+    output logic              flash_cmd_valid,
+    input  logic              flash_cmd_ready,
+    output logic [       7:0] flash_cmd_tag,
+    output logic [       1:0] flash_cmd_op,
+    output logic              flash_cmd_fua,
+    output logic [  DomW-1:0] flash_cmd_domain,
+    output logic [BlockW-1:0] flash_cmd_block,
+    input  logic              flash_cpl_valid,
+    output logic              flash_cpl_ready,
+    input  logic [       7:0] flash_cpl_tag,
+    input  logic [       1:0] flash_cpl_status,
+
+    // Flash back end: write data out and read data in (AXI4-Stream)
+    output logic             flash_wr_tvalid,
+    input  logic             flash_wr_tready,
+    output logic [LineW-1:0] flash_wr_tdata,
+    output logic             flash_wr_tlast,
+    output logic [      7:0] flash_wr_tid,
+    input  logic             flash_rd_tvalid,
+    output logic             flash_rd_tready,
+    input  logic [LineW-1:0] flash_rd_tdata,
+    input  logic             flash_rd_tlast,
+    input  logic [      7:0] flash_rd_tid,
+
+    // Management processor AXI4-Lite slave and mailbox interrupt
+    input  logic        s_mgmt_awvalid,
+    output logic        s_mgmt_awready,
+    input  logic [15:0] s_mgmt_awaddr,
+    input  logic        s_mgmt_wvalid,
+    output logic        s_mgmt_wready,
+    input  logic [31:0] s_mgmt_wdata,
+    input  logic [ 3:0] s_mgmt_wstrb,
+    output logic        s_mgmt_bvalid,
+    input  logic        s_mgmt_bready,
+    output logic [ 1:0] s_mgmt_bresp,
+    input  logic        s_mgmt_arvalid,
+    output logic        s_mgmt_arready,
+    input  logic [15:0] s_mgmt_araddr,
+    output logic        s_mgmt_rvalid,
+    input  logic        s_mgmt_rready,
+    output logic [31:0] s_mgmt_rdata,
+    output logic [ 1:0] s_mgmt_rresp,
+    output logic        mgmt_irq
+);
+
+  cbg_top #(.Cfg(Cfg)) u_top (.*);
+
+endmodule
