@@ -1,0 +1,139 @@
+# Coburg-NVMe checks. The tool-specific commands are in tools/tools.mk.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+TEST_TIMEOUT ?= 900
+TEST_JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+-include model/model.mk
+
+# Shipped configurations as file list and top
+CONFIGS := full layout
+full_FILES := rtl/cbg_full.f
+full_TOP := cbg_top
+layout_FILES := rtl/cbg_layout.f
+layout_TOP := cbg_top_layout
+
+MACRO_MODELS := $(sort $(wildcard rtl/common/macros/*.sv))
+LINT_WAIVERS := rtl/common/lint_waivers.vlt
+
+VERILATOR ?= verilator
+VERILATOR_JOBS ?= 2
+SLANG ?= slang
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
+SLANG_LINT := $(SLANG) -Wextra -Werror -q
+
+# Testbenches: every folder dv/unit/NAME and dv/top, top module tb_NAME
+TESTBENCHES := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/ dv/top/)))
+SIMULATORS := verilator poppy
+KNOWN_FAILURES := dv/known_failures.txt
+
+tb_dir = $(if $(filter top,$(1)),dv/top,dv/unit/$(1))
+
+.PHONY: help lint elab test coverage formal mutants synth pnr clean \
+	$(foreach config,$(CONFIGS),lint-$(config) elab-$(config)) \
+	$(foreach sim,$(SIMULATORS),$(foreach tb,$(TESTBENCHES),suite-$(sim)-$(tb)))
+
+help:
+	@echo "make lint test elab    checks run by CI"
+	@echo "make model             protocol models (outside CI)"
+	@echo "make -j N test         testbenches run in parallel"
+
+# Lint: Verilator -Wall and slang on each shipped configuration
+lint: $(foreach config,$(CONFIGS),lint-$(config))
+
+$(foreach config,$(CONFIGS),lint-$(config)): lint-%:
+	@test -f $($*_FILES) || { echo "lint: $($*_FILES) is missing" >&2; exit 1; }
+	$(VERILATOR_LINT) -f $($*_FILES) --top-module $($*_TOP)
+	$(SLANG_LINT) -f $($*_FILES) --top $($*_TOP)
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+elab: $(foreach config,$(CONFIGS),elab-$(config))
+
+$(foreach config,$(CONFIGS),elab-$(config)): elab-%:
+	@test -f $($*_FILES) || { echo "elab: $($*_FILES) is missing" >&2; exit 1; }
+	$(call gatesyn_elab,$($*_FILES),$($*_TOP),$(MACRO_MODELS))
+
+# Tests. Each suite builds one testbench for one simulator and runs every line
+# of its tests.txt, writing one result line per test.
+#   PASS, FAIL, KNOWN (a listed known failure that failed), FIXED (one that passed)
+define run_suite
+	set -u; \
+	sim=$(1); tb=$(2); dir=$(call tb_dir,$(2)); out=$(BUILD)/test/$$sim/$$tb; \
+	rm -rf $$out; mkdir -p $$out; results=$$out/results.txt; : > $$results; \
+	built=1; \
+	for need in files.f tests.txt; do \
+	  if [ ! -f $$dir/$$need ]; then \
+	    echo "FAIL $$sim $$tb no-$$need" | tee -a $$results; exit 0; \
+	  fi; \
+	done; \
+	if [ $$sim = verilator ]; then \
+	  $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	    -f $$dir/files.f --top-module tb_$$tb -LDFLAGS -lcrypto \
+	    -j $(VERILATOR_JOBS) -Mdir $$out/obj -o tb_$$tb > $$out/build.log 2>&1 || built=0; \
+	fi; \
+	while read -r test seed args; do \
+	  case "$$test" in ''|\#*) continue;; esac; \
+	  log=$$out/$$test.$$seed.log; \
+	  if [ $$built = 0 ]; then \
+	    echo "build failed, see $$out/build.log" > $$log; rc=1; \
+	  elif [ $$sim = verilator ]; then \
+	    timeout $(TEST_TIMEOUT) $$out/obj/tb_$$tb +test=$$test +seed=$$seed \
+	      +verilator+seed+$$seed +verilator+rand+reset+2 $$args > $$log 2>&1 < /dev/null; rc=$$?; \
+	  else \
+	    timeout $(TEST_TIMEOUT) $(call poppy_run,$$dir/files.f,tb_$$tb,$$seed,+test=$$test +seed=$$seed $$args) \
+	      > $$log 2>&1 < /dev/null; rc=$$?; \
+	  fi; \
+	  if [ $$rc = 0 ] && grep -qx 'TEST PASSED' $$log; then status=PASS; else status=FAIL; fi; \
+	  known=$$(awk -v tb=$$tb -v test=$$test -v sim=$$sim \
+	    '$$1 == tb && $$2 == test && ($$3 == sim || $$3 == "any") { print "yes"; exit }' \
+	    $(wildcard $(KNOWN_FAILURES)) /dev/null); \
+	  if [ -n "$$known" ]; then status=$$([ $$status = PASS ] && echo FIXED || echo KNOWN); fi; \
+	  echo "$$status $$sim $$tb $$test $$seed rc=$$rc" >> $$results; \
+	  echo "$$status $$sim $$tb $$test"; \
+	done < $$dir/tests.txt
+endef
+
+$(foreach sim,$(SIMULATORS),$(foreach tb,$(TESTBENCHES),suite-$(sim)-$(tb))): suite-%:
+	@$(call run_suite,$(firstword $(subst -, ,$*)),$(patsubst $(firstword $(subst -, ,$*))-%,%,$*))
+
+test:
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(TEST_JOBS)) $(foreach sim,$(SIMULATORS),$(foreach tb,$(TESTBENCHES),suite-$(sim)-$(tb))) \
+	  || true
+	@cat $(BUILD)/test/*/*/results.txt 2>/dev/null > $(BUILD)/test/results.txt || true
+	@awk '$$1 == "FAIL" { print "failed: " $$0 } \
+	  $$1 == "KNOWN" { print "known failure: " $$0 } \
+	  $$1 == "FIXED" { print "known failure now passes: " $$0 }' $(BUILD)/test/results.txt
+	@passed=$$(grep -c -E '^(PASS|FIXED) ' $(BUILD)/test/results.txt); \
+	failed=$$(grep -c '^FAIL ' $(BUILD)/test/results.txt); \
+	known=$$(grep -c '^KNOWN ' $(BUILD)/test/results.txt); \
+	expected=0; \
+	for tb in $(TESTBENCHES); do \
+	  list=dv/unit/$$tb/tests.txt; [ $$tb = top ] && list=dv/top/tests.txt; \
+	  if [ -f $$list ] && [ -f $$(dirname $$list)/files.f ]; then lines=$$(awk 'NF && $$1 !~ /^#/' $$list | wc -l); else lines=1; fi; \
+	  expected=$$((expected + lines * $(words $(SIMULATORS)))); \
+	done; \
+	missing=$$((expected - passed - failed - known)); \
+	if [ $$missing -gt 0 ]; then echo "$$missing tests did not report a result"; failed=$$((failed + missing)); fi; \
+	echo "$$known known failures"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# Model checking, from model/model.mk
+ifeq ($(wildcard model/model.mk),)
+.PHONY: model
+model:
+	@echo "model: model/model.mk is missing" >&2; exit 1
+endif
+
+# Steps that are not set up yet fail rather than pass
+coverage formal mutants synth pnr:
+	@echo "make $@: this step is not set up yet" >&2; exit 1
+
+clean:
+	rm -rf $(BUILD)
