@@ -85,7 +85,6 @@ package cbg_pkg;
   localparam int unsigned SpanW = 20;
   localparam int unsigned VectorW = 11;
   localparam int unsigned QSizeW = 16;
-  localparam int unsigned MidstateW = 256;
 
   typedef logic [TagW-1:0] tag_t;
   typedef logic [BufW-1:0] buf_id_t;
@@ -120,12 +119,10 @@ package cbg_pkg;
   localparam status_t StsInvalidOpcode = {3'd0, 8'h01};
   localparam status_t StsInvalidField = {3'd0, 8'h02};
   localparam status_t StsDataTransferError = {3'd0, 8'h04};
-  localparam status_t StsInternalError = {3'd0, 8'h06};
   localparam status_t StsInvalidNamespace = {3'd0, 8'h0B};
   localparam status_t StsInvalidPrpOffset = {3'd0, 8'h13};
   localparam status_t StsLbaOutOfRange = {3'd0, 8'h80};
   localparam status_t StsCapacityExceeded = {3'd0, 8'h81};
-  localparam status_t StsNamespaceNotReady = {3'd0, 8'h82};
   localparam status_t StsWriteFault = {3'd2, 8'h80};
   localparam status_t StsUnrecoveredRead = {3'd2, 8'h81};
 

@@ -947,6 +947,49 @@ module cbg_top
   // and cq_post (1)
   // ---------------------------------------------------------------------------
 
+  logic [1:0] mux_ar_valid;
+  logic [1:0] mux_ar_ready;
+  haxi_ar_t mux_ar[2];
+  logic [1:0] mux_r_valid;
+  logic [1:0] mux_r_ready;
+  haxi_r_t mux_r;
+  logic [1:0] mux_aw_valid;
+  logic [1:0] mux_aw_ready;
+  haxi_aw_t mux_aw[2];
+  logic [1:0] mux_w_valid;
+  logic [1:0] mux_w_ready;
+  haxi_w_t mux_w[2];
+  logic [1:0] mux_b_valid;
+  logic [1:0] mux_b_ready;
+  haxi_b_t mux_b;
+
+  assign mux_ar_valid = {fetch_ar_valid, dma_ar_valid};
+  assign mux_ar[0] = dma_ar;
+  assign mux_ar[1] = fetch_ar;
+  assign dma_ar_ready = mux_ar_ready[0];
+  assign fetch_ar_ready = mux_ar_ready[1];
+  assign dma_r_valid = mux_r_valid[0];
+  assign fetch_r_valid = mux_r_valid[1];
+  assign mux_r_ready = {fetch_r_ready, dma_r_ready};
+  assign dma_r = mux_r;
+  assign fetch_r = mux_r;
+
+  assign mux_aw_valid = {cqe_aw_valid, dma_aw_valid};
+  assign mux_aw[0] = dma_aw;
+  assign mux_aw[1] = cqe_aw;
+  assign dma_aw_ready = mux_aw_ready[0];
+  assign cqe_aw_ready = mux_aw_ready[1];
+  assign mux_w_valid = {cqe_w_valid, dma_w_valid};
+  assign mux_w[0] = dma_w;
+  assign mux_w[1] = cqe_w;
+  assign dma_w_ready = mux_w_ready[0];
+  assign cqe_w_ready = mux_w_ready[1];
+  assign dma_b_valid = mux_b_valid[0];
+  assign cqe_b_valid = mux_b_valid[1];
+  assign mux_b_ready = {cqe_b_ready, dma_b_ready};
+  assign dma_b = mux_b;
+  assign cqe_b = mux_b;
+
   cbg_host_axi_mux #(
       .ar_t(haxi_ar_t),
       .r_t (haxi_r_t),
@@ -956,51 +999,36 @@ module cbg_top
   ) u_host_axi_mux (
       .clk(clk),
       .rst_n(rst_n),
-      .rd0_ar_valid(dma_ar_valid),
-      .rd0_ar_ready(dma_ar_ready),
-      .rd0_ar(dma_ar),
-      .rd0_r_valid(dma_r_valid),
-      .rd0_r_ready(dma_r_ready),
-      .rd0_r(dma_r),
-      .rd1_ar_valid(fetch_ar_valid),
-      .rd1_ar_ready(fetch_ar_ready),
-      .rd1_ar(fetch_ar),
-      .rd1_r_valid(fetch_r_valid),
-      .rd1_r_ready(fetch_r_ready),
-      .rd1_r(fetch_r),
-      .wr0_aw_valid(dma_aw_valid),
-      .wr0_aw_ready(dma_aw_ready),
-      .wr0_aw(dma_aw),
-      .wr0_w_valid(dma_w_valid),
-      .wr0_w_ready(dma_w_ready),
-      .wr0_w(dma_w),
-      .wr0_b_valid(dma_b_valid),
-      .wr0_b_ready(dma_b_ready),
-      .wr0_b(dma_b),
-      .wr1_aw_valid(cqe_aw_valid),
-      .wr1_aw_ready(cqe_aw_ready),
-      .wr1_aw(cqe_aw),
-      .wr1_w_valid(cqe_w_valid),
-      .wr1_w_ready(cqe_w_ready),
-      .wr1_w(cqe_w),
-      .wr1_b_valid(cqe_b_valid),
-      .wr1_b_ready(cqe_b_ready),
-      .wr1_b(cqe_b),
-      .m_ar_valid(m_host_arvalid),
-      .m_ar_ready(m_host_arready),
-      .m_ar(host_ar),
-      .m_r_valid(m_host_rvalid),
-      .m_r_ready(m_host_rready),
-      .m_r(host_r),
-      .m_aw_valid(m_host_awvalid),
-      .m_aw_ready(m_host_awready),
-      .m_aw(host_aw),
-      .m_w_valid(m_host_wvalid),
-      .m_w_ready(m_host_wready),
-      .m_w(host_w),
-      .m_b_valid(m_host_bvalid),
-      .m_b_ready(m_host_bready),
-      .m_b(host_b)
+      .client_ar_valid(mux_ar_valid),
+      .client_ar_ready(mux_ar_ready),
+      .client_ar(mux_ar),
+      .client_r_valid(mux_r_valid),
+      .client_r_ready(mux_r_ready),
+      .client_r(mux_r),
+      .client_aw_valid(mux_aw_valid),
+      .client_aw_ready(mux_aw_ready),
+      .client_aw(mux_aw),
+      .client_w_valid(mux_w_valid),
+      .client_w_ready(mux_w_ready),
+      .client_w(mux_w),
+      .client_b_valid(mux_b_valid),
+      .client_b_ready(mux_b_ready),
+      .client_b(mux_b),
+      .host_ar_valid(m_host_arvalid),
+      .host_ar_ready(m_host_arready),
+      .host_ar(host_ar),
+      .host_r_valid(m_host_rvalid),
+      .host_r_ready(m_host_rready),
+      .host_r(host_r),
+      .host_aw_valid(m_host_awvalid),
+      .host_aw_ready(m_host_awready),
+      .host_aw(host_aw),
+      .host_w_valid(m_host_wvalid),
+      .host_w_ready(m_host_wready),
+      .host_w(host_w),
+      .host_b_valid(m_host_bvalid),
+      .host_b_ready(m_host_bready),
+      .host_b(host_b)
   );
 
   // ---------------------------------------------------------------------------
