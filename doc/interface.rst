@@ -1,0 +1,600 @@
+Coburg-NVMe interface specification
+====================================
+
+Coburg-NVMe is the NVMe I/O command and data path of a deduplicating storage
+card. It fetches NVMe commands from up to 128 host I/O submission queues and the
+admin queue, moves their data through on-chip chunk buffers, fingerprints every
+4 KiB chunk with salted SHA-256 and decides per chunk whether to write a new
+flash block or to reference a block that is already stored. All metadata
+(fingerprint index, logical-to-physical maps, block table with reference
+counts, free-block ring) lives in card DRAM. Admin commands pass whole to the
+management processor, which also owns every configuration table.
+
+This page specifies what is seen at the block's ports and registers. The unit
+structure behind them is described in the architecture document.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk`` (333 MHz target), and one active-low
+asynchronous reset, ``rst_n``, released synchronously to ``clk`` by the
+integrator. Every port is synchronous to ``clk``.
+
+While ``rst_n`` is low, every ready and valid output of the block is low, so no
+port accepts or offers a transfer. In the first cycle after ``rst_n`` rises,
+the AXI4-Lite slaves accept accesses. The metadata cache then sweeps its tags,
+and I/O commands are fetched only after firmware has enabled the controller,
+which it can do only after the sweep (the idle flag is low during it).
+
+Reset clears all control state of the block. It does not reset the block's
+neighbours, so the integrator must reset the host DMA port, the DRAM controller
+port and the flash back end together with the block, discarding every
+transaction that is outstanding on them before ``rst_n`` is released. A DRAM
+write burst or flash command that is left half done across a reset of the
+block alone would complete against the next transfer. The testbench resets its
+models with the block and checks this.
+
+Commands in flight and dirty metadata lines are lost by a reset. A planned
+reset therefore follows the procedure in `Planned reset`_, after which the
+DRAM image is consistent. After an unplanned reset the DRAM metadata may be
+torn, and firmware restores or rebuilds it before it enables the controller.
+
+Ports
+-----
+
+Each AXI port follows AMBA AXI4 or AXI4-Lite. The signal names below are the
+port prefixes; the full lists are in the top-level module ``cbg_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Port prefix
+     - Direction
+     - Use
+   * - ``s_bar_*``
+     - slave
+     - BAR0 from the PCIe controller. AXI4-Lite, 16-bit address, 32-bit data.
+   * - ``m_host_*``
+     - master
+     - Host DMA. AXI4, 64-bit address, 512-bit data, 8-bit ID.
+   * - ``msix_*``
+     - master
+     - MSI-X vector requests, valid-ready with an 11-bit vector number.
+   * - ``m_dram_*``
+     - master
+     - Card DRAM. AXI4, 40-bit address, 256-bit data, 6-bit ID.
+   * - ``flash_cmd_*``, ``flash_cpl_*``
+     - master, slave
+     - Flash back end command and completion queues, valid-ready.
+   * - ``flash_wr_*``, ``flash_rd_*``
+     - master, slave
+     - Flash write and read data, AXI4-Stream, 512-bit data.
+   * - ``s_mgmt_*``, ``mgmt_irq``
+     - slave, output
+     - Management processor CSR and mailbox. AXI4-Lite, 16-bit address,
+       32-bit data, and a level interrupt.
+
+BAR0 and the management port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both AXI4-Lite slaves take one transaction at a time, answer every access with
+OKAY, read unmapped addresses as zero and ignore writes to them. Byte strobes
+other than all ones are treated as all ones. The BAR0 slave accepts a write at
+least every second cycle, which is the doorbell rate the block is built for.
+
+Host DMA
+~~~~~~~~
+
+Every host access is an INCR burst of 64-byte beats (``awsize`` and ``arsize``
+are 6). An address may be aligned to four bytes only. Its data then sits on the
+byte lanes that AXI gives for that address, and write strobes mark exactly the
+bytes written. No burst crosses a 4 KiB boundary. IDs 0 to 127 belong to PRP
+list and data reads and to data writes, IDs 128 to 255 to SQE fetches and CQE
+writes. Read data of different IDs may be interleaved by the host. An error
+response (SLVERR or DECERR) is handled as described in `Errors`_.
+
+The block issues these host accesses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Access
+     - Rule
+   * - SQE fetch
+     - One read of 1 to 8 SQEs (64 bytes each) from one SQ, never across the
+       queue's wrap.
+   * - PRP list read
+     - Reads of 8-byte list entries, within one list page.
+   * - Write data read
+     - Reads of one chunk's host data, at most 4 KiB and within one host page.
+   * - Read data write
+     - Writes of one chunk's data to the host pages of its PRPs.
+   * - CQE write
+     - One single-beat write of 16 bytes at CQ base + tail x 16.
+
+A CQE is written only after the write responses of all data writes of its
+command have been received. The MSI-X request that signals a CQE is made only
+after the CQE's own write response.
+
+MSI-X requests
+~~~~~~~~~~~~~~
+
+``msix_valid`` holds ``msix_vector`` until ``msix_ready``. The MSI-X table,
+masking and pending bits are in the PCIe controller. Requests that wait for
+``msix_ready`` coalesce: a vector is requested once for all CQEs that were
+written before the request is taken.
+
+Card DRAM
+~~~~~~~~~
+
+The block reads and writes whole 64-byte lines as INCR bursts of two 32-byte
+beats (``len`` 1, ``size`` 5) at 64-byte aligned addresses, with all strobes
+set. Responses may return out of order across IDs, and every channel may be
+back-pressured. Only the metadata cache uses this port.
+
+Flash back end
+~~~~~~~~~~~~~~
+
+A flash block is 4 KiB and is addressed by a 40-bit block number. Commands and
+completions are single transfers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``flash_cmd_tag``
+     - 8
+     - The block's own tag, unique among outstanding commands.
+   * - ``flash_cmd_op``
+     - 2
+     - 0 read, 1 write, 2 flush.
+   * - ``flash_cmd_fua``
+     - 1
+     - Write must be durable before its completion.
+   * - ``flash_cmd_domain``
+     - 4
+     - Dedup domain of the data, for the back end's accounting.
+   * - ``flash_cmd_block``
+     - 40
+     - Block number (unused for flush).
+   * - ``flash_cpl_tag``
+     - 8
+     - Tag of the completed command.
+   * - ``flash_cpl_status``
+     - 2
+     - 0 success, 1 media error.
+
+The 64 beats of a write leave on ``flash_wr`` with ``flash_wr_tid`` equal to
+the command's tag and ``flash_wr_tlast`` on the 64th beat. Writes' data follows
+the order of the write commands. The 64 beats of a read arrive on ``flash_rd``
+with ``flash_rd_tid`` equal to the command's tag, contiguous, and before the
+read's completion. A flush completes after every write that completed before
+the flush was issued is durable. Beat ``i`` of a block holds bytes ``64i`` to
+``64i + 63``, byte ``64i`` in bits [7:0].
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Configuration tables
+--------------------
+
+Firmware writes the configuration through the management port. The tables
+below give the meaning of each field. The register offsets are in
+`Registers`_ and in the C header ``sw/cbg_regs.h``.
+
+Namespaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Meaning
+   * - enabled
+     - Commands to a disabled namespace fail with Invalid Namespace or Format.
+   * - lba_fmt
+     - 0 for 512-byte LBAs (8 per chunk), 1 for 4 KiB LBAs.
+   * - domain
+     - Dedup domain, 0 to 15. Content is shared only within a domain.
+   * - dedup
+     - 1 to look up and share content, 0 to store every chunk as a new block.
+   * - verify
+     - 1 to compare a hit's stored block with the new data before sharing.
+   * - const_time
+     - 1 to hold each chunk's completion so duplicates and unique chunks take
+       the same mean time.
+   * - size_lbas
+     - Namespace size in LBAs.
+   * - l2p_base
+     - DRAM byte address of the namespace's L2P table.
+   * - slot_floor, slot_cap
+     - Command slots reserved for the namespace, and the most shared slots it
+       may hold.
+   * - tag_floor, buf_floor
+     - Task tags and chunk buffers reserved for the namespace.
+   * - dispatch_weight, sha_weight, backend_weight
+     - Weights of the namespace in the dispatcher, the SHA dispatcher and the
+       back-end arbiter. Zero counts as one.
+   * - token buckets
+     - Byte and command rates and bursts (see `Registers`_).
+
+The domain and LBA format may be changed only while the namespace is disabled
+and holds no command. The dedup, verify and constant-time bits may change at
+any time and are sampled per command when it is dispatched.
+
+Domains
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Meaning
+   * - midstate
+     - SHA-256 state after compressing the domain's 64-byte salt, eight words.
+   * - sha_weight, backend_weight
+     - Weights of the domain in the SHA dispatcher and the back-end arbiter.
+   * - backend_credits
+     - Most flash commands of the domain outstanding at once, 0 for no limit.
+   * - way_mask
+     - Cache ways the domain may allocate in, 0 for all. Masks may overlap.
+   * - mshr_cap
+     - Most cache misses of the domain outstanding at once, 0 for no limit.
+   * - ct_seed_unique, ct_seed_dup
+     - Starting values of the constant-time running means, in cycles.
+
+Queues
+~~~~~~
+
+Firmware creates every queue, the admin pair included, by writing four words
+of the queue's table entry. The entry takes effect when word 3 is written, and
+enabling a queue resets its pointers (CQ phase starts at 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Word
+     - SQ entry
+     - CQ entry
+   * - 0
+     - base address [31:0]
+     - base address [31:0]
+   * - 1
+     - base address [63:32]
+     - base address [63:32]
+   * - 2
+     - [15:0] size (entries minus one), [23:16] CQ number
+     - [15:0] size (entries minus one), [26:16] MSI-X vector
+   * - 3
+     - [0] enabled, [1] stopped, [3:2] priority (0 urgent, 1 high,
+       2 medium, 3 low)
+     - [0] enabled, [1] interrupts enabled, [15:8] coalescing count,
+       [23:16] coalescing time
+
+An interrupt is requested for a CQ when ``count + 1`` CQEs have been written
+since its last interrupt, or ``time x 256`` cycles after the first CQE not yet
+signalled, whichever comes first. A time of 0 disables the time limit.
+
+Global settings
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Meaning
+   * - enable
+     - Commands are fetched only while set.
+   * - stop_fetch
+     - Stops every SQ fetch. Commands already fetched run to completion.
+   * - arb_mode, arb_burst_log2, wrr_high, wrr_medium, wrr_low
+     - Round robin or weighted round robin with urgent class, the burst
+       (2^n SQEs, at most 8) and the class weights.
+   * - mdts_log2
+     - Largest transfer is 4 KiB x 2^n; 0 means no limit.
+   * - index_base, index_log2_buckets
+     - DRAM address and size (2^k buckets) of the fingerprint index.
+   * - blk_table_base, blk_count
+     - DRAM address of the block table and the number of flash blocks.
+   * - ring_base, ring_entries
+     - DRAM address and size of the free-block ring, at least blk_count + 1.
+   * - admin_reserve, shared_slots, shared_tags, shared_bufs
+     - Command slots kept for admin commands, and the sizes of the shared
+       pools of slots, task tags and chunk buffers.
+
+Metadata in card DRAM
+---------------------
+
+All entries are little-endian: byte 0 of a 64-byte line is bits [7:0]. Digests
+are held as 256-bit values with the first SHA-256 output word H0 in bits
+[255:224].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 55
+
+   * - Region
+     - Address
+     - Entry
+   * - Index bucket
+     - index_base + bucket x 256
+     - Four entries of one line each (at + 64 x slot): digest [255:0],
+       block [295:256], domain [299:296], valid [300].
+   * - Index overflow
+     - index_base + 2^k x 256 + slot x 64
+     - 64 entries in the bucket entry format, mirrored on chip.
+   * - L2P
+     - l2p_base + chunk x 8
+     - block [39:0], state [41:40] (0 unmapped, 1 zero, 2 mapped).
+   * - Block table
+     - blk_table_base + block x 16
+     - count [31:0], domain [35:32], index location kind [37:36]
+       (0 none, 1 bucket, 2 overflow), bucket [67:38], slot [73:68].
+   * - Free ring
+     - ring_base + entry x 8
+     - block [39:0].
+
+A digest's two candidate buckets are ``digest[k-1:0]`` and
+``digest[k+31:32]``. The free blocks are the ring entries from the head up to,
+but not including, the tail. At rest the free blocks and the blocks with a
+nonzero count partition the block space. Firmware fills the ring and the block
+table before enabling the controller and loads the head and tail with the
+ring-load register.
+
+Each chunk of a namespace is either unmapped (reads return zeros), zero (reads
+return zeros, no block) or mapped to a block. A block's count is the number of
+L2P entries that name it, and every mapped chunk names a block of its own
+namespace's domain.
+
+I/O commands
+------------
+
+The block serves Read, Write (with FUA), Flush, Write Zeroes and Dataset
+Management with the deallocate attribute, with PRP addressing and 4 KiB host
+memory pages. Every command is split into tasks of one 4 KiB chunk (8 LBAs of
+512 bytes, or one LBA of 4 KiB). Chunks are aligned in the namespace's LBA
+space, so a 512-byte command that starts or ends inside a chunk touches only
+some of its eight sectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Command
+     - Behaviour
+   * - Write
+     - Each chunk is hashed unless dedup is off. An all-zero chunk is recorded
+       as zero and takes no block or index entry. A chunk whose (domain,
+       digest) is in the index references the stored block (in verify mode
+       only after the block compared equal). Any other chunk is written to a
+       new block, which is entered in the index when dedup is on. A partial
+       chunk (512-byte format) reads the old chunk, merges the new sectors in
+       and is then handled as a whole chunk. FUA makes the data durable before
+       the completion.
+   * - Read
+     - Returns the data of each chunk's sectors, zeros for an unmapped or zero
+       chunk.
+   * - Write Zeroes
+     - A whole chunk becomes zero. A partial chunk is a partial write of zeros.
+   * - Dataset Management
+     - With the deallocate attribute, each whole chunk inside a range becomes
+       unmapped. Partial chunks at the ends of a range are left unchanged.
+       Without it the command completes with success and changes nothing.
+   * - Flush
+     - Completes after every write completed before the Flush was fetched is
+       durable in flash.
+
+A command completes once all of its chunks have finished. Its status is
+Successful Completion when every chunk succeeded. When one chunk fails, the
+command reports that chunk's status. When several fail, which of their
+statuses the command reports is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Status
+     - SCT/SC
+     - When
+   * - Successful Completion
+     - 0/00h
+     -
+   * - Invalid Command Opcode
+     - 0/01h
+     - An opcode other than the five above.
+   * - Invalid Field in Command
+     - 0/02h
+     - SGL requested (PSDT not 0), a fused command, or a transfer over MDTS.
+   * - Data Transfer Error
+     - 0/04h
+     - A host AXI error response on the command's data or PRP list.
+   * - Invalid Namespace or Format
+     - 0/0Bh
+     - NSID 0, above 32 or of a disabled namespace.
+   * - Invalid PRP Offset
+     - 0/13h
+     - PRP1 not dword aligned, or a PRP list entry with a nonzero offset.
+   * - LBA Out of Range
+     - 0/80h
+     - SLBA + NLB past the namespace size.
+   * - Capacity Exceeded
+     - 0/81h
+     - No free block for a chunk that needs one.
+   * - Write Fault
+     - 2/80h
+     - A flash write failed three times. The block returns to the ring.
+   * - Unrecovered Read Error
+     - 2/81h
+     - A flash read failed three times.
+
+A command that fails its checks (opcode, namespace, SGL, range, MDTS) is
+completed at once and has no effect. For the other errors the chunks that did
+not fail take effect, and the command's status reports the first failure.
+
+Requests that meet
+------------------
+
+These rules give the outcome wherever two requests meet on one address or
+resource. Where a rule says the order is free, either order is a correct
+outcome.
+
+Same chunk of a namespace
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Chunks of one namespace are ordered by the order in which the block created
+their tasks, which is the order of dispatch, and within a command the order of
+its chunks. Commands from different SQs reach dispatch in the order in which
+their fetches completed.
+
+- Writes, Write Zeroes and deallocates of one chunk take effect in task order.
+  The last of them is the chunk's final content.
+- A read returns the content left by the newest write, Write Zeroes or
+  deallocate of that chunk whose task was created before the read's task. A
+  read therefore sees every write that completed before the read was
+  submitted, and may see a write that was still in flight then.
+- Reads of one chunk do not wait for each other.
+- A partial write merges its sectors into the content left by all older tasks
+  of the chunk.
+
+Same content
+~~~~~~~~~~~~
+
+- In one domain, at most one block is indexed for each digest. Two writes with
+  the same content that are hashed at the same time never create two indexed
+  blocks: the second waits for the first to finish its index update and then
+  references the first's block.
+- A hit increments the block's count before the old block of the target chunk
+  is decremented, so rewriting a chunk with its own content when its block's
+  count is 1 keeps the block (the count goes to 2 and back to 1).
+- A hit on a block whose count is 0 (being freed) or at 2^32 - 1 (saturated)
+  stores the chunk as a new block, which replaces the digest's index entry.
+- A deallocate that drops a block's count to 0 frees it and deletes its index
+  entry, unless the entry was replaced meanwhile. A write of the same content
+  that races it either references the block before its count reaches 0, in
+  which case the block stays, or finds it dying and stores a new block. Which
+  of the two happens is free.
+- In verify mode a mismatch or a failed read of the stored block stores the
+  chunk as a new block that is not indexed.
+
+Queues and resources
+~~~~~~~~~~~~~~~~~~~~
+
+- The admin SQ is served before every I/O SQ. Among I/O SQs the arbitration is
+  round robin, or weighted round robin with the urgent class strictly first.
+  An eligible SQ is granted within a bound of one round over the other
+  eligible SQs.
+- An SQ is fetched only while its CQ has room for every command fetched for
+  that CQ, over all SQs that use it, whose CQE the host has not consumed. A
+  full CQ therefore holds only its own completions.
+- The order of CQEs in one CQ is free among commands that are in flight
+  together. A command's CQE reports the SQ head as of the time the CQE is
+  written.
+- A namespace whose floor of slots, tags or buffers is unused never waits
+  behind another namespace for them.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Outcome
+   * - Host AXI error on an SQE fetch
+     - The SQEs are dropped and refetched later. Controller Fatal Status is
+       set and a firmware event is raised.
+   * - Host AXI error on a CQE write
+     - Controller Fatal Status and a firmware event. The command's slot is
+       freed.
+   * - Host AXI error on data or a PRP list
+     - Data Transfer Error for the command.
+   * - DRAM error response
+     - Controller Fatal Status and a firmware event. Metadata is no longer
+       trusted.
+   * - Flash media error
+     - Two retries, then Write Fault or Unrecovered Read Error.
+   * - Index buckets and overflow store full
+     - The chunk is stored unindexed and the table-full event is raised.
+   * - Doorbell to a missing or disabled queue, or past its size
+     - The write is ignored and a firmware event is raised.
+
+Durability
+----------
+
+A write's completion means its data is in flash. With FUA, or for every write
+completed before a Flush, the completion also means that the chunk's L2P entry
+has been written back to card DRAM, so that firmware can rebuild counts and the
+free ring from the L2P tables after a power loss. Without FUA or Flush, the
+L2P entry may still be a dirty line in the metadata cache.
+
+Constant-time completion
+------------------------
+
+In a namespace with const_time set, the span of each chunk from its digest to
+its commit is measured. Per domain the block keeps running means of that span
+for three classes: unique chunks, duplicates that found their block at once,
+and duplicates that waited for another task's index update on the same
+content. The means are exponential with weight 1/64 and start from firmware's
+seeds when the mode is enabled. Each chunk's result is held, before it counts
+toward its command's completion, by the difference between the slowest class's
+mean and its own class's mean. All-zero chunks are not held. The target is that
+the mean latencies of duplicate and unique writes differ by under 2%, and that
+a duplicate which waited does not pull the hold of plain duplicates toward
+zero.
+
+Firmware procedures
+-------------------
+
+Start-up
+~~~~~~~~
+
+After reset firmware writes the global, namespace and domain tables, fills the
+block table and free ring in DRAM, loads the ring head and tail, creates the
+admin queue pair from AQA, ASQ and ACQ (which it reads through the management
+port) and sets the global enable when the host sets CC.EN. It then sets
+CSTS.RDY.
+
+Stopping and idle
+~~~~~~~~~~~~~~~~~
+
+Firmware can stop fetch globally or per SQ. Commands already fetched run to
+completion. The idle flag is set when no I/O command slot, task, host transfer
+or cache miss is outstanding. Admin commands held by firmware, such as an
+Asynchronous Event Request, do not count, and firmware can release such a
+command without a CQE through the mailbox.
+
+- Delete I/O SQ completes after the SQ's outstanding count reads zero.
+- After CC.EN is cleared, firmware stops fetch, waits for idle, releases held
+  admin commands, disables the queues and clears CSTS.RDY.
+- Shutdown is reported complete after idle and a cache clean.
+
+Planned reset
+~~~~~~~~~~~~~
+
+Firmware stops fetch, waits for idle, cleans the cache and reads the ring head
+and tail. After the reset it loads the same head and tail with the ring-load
+register before enabling the controller. The index overflow store is mirrored
+in DRAM and is reloaded by the block after reset.
+
+Not yet built
+-------------
+
+The following behaviour is specified above but not yet implemented. Each item
+is also in the known-issues list of the README.
+
+- Constant-time hold per domain, with duplicates that waited for a digest
+  owner kept as a class of their own.
+- Durability of the L2P update for FUA writes and Flush (the L2P line must be
+  written back to DRAM before the completion).

@@ -1,0 +1,1008 @@
+// cbg_cq_post against models of the host memory, the host's CQ consumer and an interrupt checker
+`timescale 1ns / 1ps
+
+module tb_cq_post;
+  import cbg_pkg::*;
+
+  localparam cbg_cfg_t Cfg = CbgCfgFull;
+  localparam int NumQueues = Cfg.NumQueues;
+  localparam int NumCqUsed = 5;
+  localparam int NumSqUsed = 7;
+  localparam int SlotPool = 96;
+  localparam longint unsigned BaseRegion = 64'h0000_0042_0000_0000;
+
+  // Test knobs
+  string test_name;
+  int unsigned seed = 0;
+  int commands_to_run = 0;
+  int b_error_percent = 0;
+  int discard_percent = 0;
+  int ready_percent = 0;
+  int msix_ready_percent = 0;
+  int b_delay_max = 0;
+  int stall_cq = 0;
+  int stall_start = 0;
+  int stall_cycles = 0;
+  int reset_after = 0;
+  bit directed_coalesce = 0;
+
+  // Model state shared by the processes below
+  bit setup_done = 0;
+  bit b_taken = 0;
+  int stalled_progress = 0;
+  bit stall_full_seen = 0;
+  int others_at_full = 0;
+  bit cmd_open_ready_seen = 0;
+  bit cmd_split_ready_seen = 0;
+  bit task_done_ready_seen = 0;
+  bit admin_cpl_ready_seen = 0;
+  int admin_done_at[int];
+
+  // Clock, reset and watchdog
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int errors = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT ports
+  dom_cfg_t dom_cfg[Cfg.NumDomains];
+  logic cq_db_valid;
+  doorbell_t cq_db;
+  logic tbl_wr_valid;
+  tbl_wr_t tbl_wr;
+  logic cmd_open_valid;
+  logic cmd_open_ready;
+  cmd_open_t cmd_open;
+  logic cmd_split_valid;
+  logic cmd_split_ready;
+  cmd_split_t cmd_split;
+  logic task_done_valid;
+  logic task_done_ready;
+  task_done_t task_done;
+  logic admin_cpl_valid;
+  logic admin_cpl_ready;
+  admin_cpl_t admin_cpl;
+  qptr_t sq_head[NumQueues];
+  logic slot_free_valid;
+  slot_free_t slot_free;
+  logic cq_consumed_valid;
+  cq_consumed_t cq_consumed;
+  logic host_aw_valid;
+  logic host_aw_ready;
+  haxi_aw_t host_aw;
+  logic host_w_valid;
+  logic host_w_ready;
+  haxi_w_t host_w;
+  logic host_b_valid;
+  logic host_b_ready;
+  haxi_b_t host_b;
+  logic msix_valid;
+  logic msix_ready;
+  logic [VectorW-1:0] msix_vector;
+  logic cq_idle;
+  event_t events;
+  stat_t stats;
+
+  cbg_cq_post #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dom_cfg(dom_cfg),
+      .cq_db_valid(cq_db_valid),
+      .cq_db(cq_db),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr(tbl_wr),
+      .cmd_open_valid(cmd_open_valid),
+      .cmd_open_ready(cmd_open_ready),
+      .cmd_open(cmd_open),
+      .cmd_split_valid(cmd_split_valid),
+      .cmd_split_ready(cmd_split_ready),
+      .cmd_split(cmd_split),
+      .task_done_valid(task_done_valid),
+      .task_done_ready(task_done_ready),
+      .task_done(task_done),
+      .admin_cpl_valid(admin_cpl_valid),
+      .admin_cpl_ready(admin_cpl_ready),
+      .admin_cpl(admin_cpl),
+      .sq_head(sq_head),
+      .slot_free_valid(slot_free_valid),
+      .slot_free(slot_free),
+      .cq_consumed_valid(cq_consumed_valid),
+      .cq_consumed(cq_consumed),
+      .host_aw_valid(host_aw_valid),
+      .host_aw_ready(host_aw_ready),
+      .host_aw(host_aw),
+      .host_w_valid(host_w_valid),
+      .host_w_ready(host_w_ready),
+      .host_w(host_w),
+      .host_b_valid(host_b_valid),
+      .host_b_ready(host_b_ready),
+      .host_b(host_b),
+      .msix_valid(msix_valid),
+      .msix_ready(msix_ready),
+      .msix_vector(msix_vector),
+      .cq_idle(cq_idle),
+      .events(events),
+      .stats(stats)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Queue setup
+  // ---------------------------------------------------------------------------
+
+  int cq_ids[NumCqUsed] = '{0, 1, 2, 3, 128};
+  int sq_ids[NumSqUsed] = '{0, 1, 2, 3, 4, 5, 128};
+  int sq_to_cq[NumSqUsed] = '{0, 1, 1, 2, 3, 3, 128};
+  int cq_size[NumQueues] = '{default: 0};
+  int cq_irq[NumQueues] = '{default: 0};
+  int cq_count[NumQueues] = '{default: 0};
+  int cq_time[NumQueues] = '{default: 0};
+  int cq_vector[NumQueues] = '{default: 0};
+  longint unsigned cq_base[NumQueues];
+  int vector_cq[int];
+
+  function automatic bit is_used_cq(int q);
+    foreach (cq_ids[i]) if (cq_ids[i] == q) return 1;
+    return 0;
+  endfunction
+
+  task automatic table_write(int q, int word, logic [31:0] data);
+    @(posedge clk);
+    #1;
+    tbl_wr_valid = 1'b1;
+    tbl_wr.table_id = TblCq;
+    tbl_wr.index = 8'(q);
+    tbl_wr.word = 4'(word);
+    tbl_wr.data = data;
+    @(posedge clk);
+    #1;
+    tbl_wr_valid = 1'b0;
+  endtask
+
+  task automatic setup_queues();
+    foreach (cq_ids[i]) begin
+      int q = cq_ids[i];
+      cq_size[q] = 3 + $urandom_range(0, 9);
+      cq_base[q] = BaseRegion + longint'(q) * 64'h1_0000 + 64'(16 * $urandom_range(0, 3));
+      cq_vector[q] = (q * 5 + 1) % 2048;
+      vector_cq[cq_vector[q]] = q;
+      cq_irq[q] = (q == 3) ? 0 : 1;
+      if (directed_coalesce) begin
+        cq_count[q] = (i % 2 == 0) ? 3 : 200;
+        cq_time[q]  = (i % 2 == 0) ? 0 : 2;
+      end else begin
+        cq_count[q] = $urandom_range(0, 3);
+        cq_time[q]  = ($urandom_range(0, 1) == 1) ? $urandom_range(1, 3) : 0;
+      end
+      table_write(q, 0, cq_base[q][31:0]);
+      table_write(q, 1, cq_base[q][63:32]);
+      table_write(q, 2, {5'b0, 11'(cq_vector[q]), 16'(cq_size[q])});
+      table_write(q, 3, {8'b0, 8'(cq_time[q]), 8'(cq_count[q]), 6'b0, 1'(cq_irq[q]), 1'b1});
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Command model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit active;
+    bit opened;
+    int sqid;
+    int cqid;
+    int cid;
+    bit admin;
+    bit discard;
+    status_t status;
+    logic [31:0] dw0;
+    bit b_done;
+    bit cqe_seen;
+  } command_t;
+
+  typedef struct {
+    int slot;
+    int kind;
+    int count;
+    status_t status;
+  } result_t;
+
+  command_t commands[Cfg.NumSlots];
+  int free_slots[$];
+  int outstanding_per_cq[NumQueues] = '{default: 0};
+  int next_cid[NumQueues] = '{default: 0};
+  int slot_by_key[longint];
+  int expected_cqes = 0;
+  int seen_cqes = 0;
+  int freed_slots = 0;
+  int issued_commands = 0;
+  int discards = 0;
+
+  cmd_open_t open_queue[$];
+  result_t split_pool[$];
+  result_t done_pool[$];
+  result_t admin_pool[$];
+
+  function automatic longint key_of(int sqid, int cid);
+    return longint'(sqid) * 65536 + longint'(cid);
+  endfunction
+
+  function automatic status_t random_error();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return StsDataTransferError;
+      1: return StsInvalidPrpOffset;
+      2: return StsWriteFault;
+      default: return StsUnrecoveredRead;
+    endcase
+  endfunction
+
+  // One command: open, then its split and task results (or its admin answer)
+  // join pools that are drained out of order.
+  task automatic issue_command();
+    int slot;
+    int pick;
+    int sq_index;
+    int q;
+    int tasks;
+    int error_at;
+    cmd_open_t open;
+    status_t open_status;
+
+    do begin
+      sq_index = $urandom_range(0, NumSqUsed - 1);
+      q = sq_to_cq[sq_index];
+      if (outstanding_per_cq[q] >= cq_size[q] + 4 || free_slots.size() == 0) begin
+        @(posedge clk);
+        sq_index = -1;
+      end
+    end while (sq_index < 0);
+
+    pick = $urandom_range(0, free_slots.size() - 1);
+    slot = free_slots[pick];
+    free_slots.delete(pick);
+    outstanding_per_cq[q]++;
+
+    commands[slot] = '{default: 0};
+    commands[slot].active = 1;
+    commands[slot].sqid = sq_ids[sq_index];
+    commands[slot].cqid = q;
+    commands[slot].cid = next_cid[sq_ids[sq_index]];
+    next_cid[sq_ids[sq_index]] = (next_cid[sq_ids[sq_index]] + 1) % 65536;
+    commands[slot].admin = (sq_ids[sq_index] == 0);
+    slot_by_key[key_of(commands[slot].sqid, commands[slot].cid)] = slot;
+
+    open = '0;
+    open.slot = slot_t'(slot);
+    open.sqid = qid_t'(commands[slot].sqid);
+    open.cqid = qid_t'(q);
+    open.cid = 16'(commands[slot].cid);
+    open.admin = commands[slot].admin;
+    open_status = StsSuccess;
+
+    if (commands[slot].admin) begin
+      commands[slot].discard = $urandom_range(0, 99) < discard_percent;
+      commands[slot].dw0 = $urandom;
+      commands[slot].status = ($urandom_range(0, 3) == 0) ? StsInvalidField : StsSuccess;
+    end else if ($urandom_range(0, 9) == 0) begin
+      open.immediate = 1'b1;
+      open_status = ($urandom_range(0, 1) == 0) ? StsInvalidOpcode : StsLbaOutOfRange;
+      commands[slot].status = open_status;
+    end else begin
+      tasks = $urandom_range(0, 6);
+      error_at = ($urandom_range(0, 4) == 0) ? $urandom_range(0, tasks) : -1;
+      commands[slot].status = (error_at >= 0) ? random_error() : StsSuccess;
+      split_pool.push_back('{slot, 0, tasks,
+                           (error_at == tasks) ? commands[slot].status : StsSuccess});
+      for (int t = 0; t < tasks; t++) begin
+        done_pool.push_back('{slot, 1, 0, (error_at == t) ? commands[slot].status : StsSuccess});
+      end
+    end
+    open.status = open_status;
+    if (commands[slot].admin) begin
+      admin_pool.push_back('{slot, 2, 0, commands[slot].status});
+    end
+    if (!(commands[slot].admin && commands[slot].discard)) expected_cqes++;
+    else discards++;
+    open_queue.push_back(open);
+    issued_commands++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Input drivers
+  // ---------------------------------------------------------------------------
+
+  function automatic bit coin(int percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  // Result pools only hold entries whose open has been accepted
+  function automatic int pick_ready(ref result_t pool[$]);
+    int candidates[$];
+    foreach (pool[i]) if (commands[pool[i].slot].opened) candidates.push_back(i);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size()-1)];
+  endfunction
+
+  initial begin : drive_open
+    cmd_open_valid = 1'b0;
+    cmd_open = '0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      #1;
+      if (cmd_open_valid && cmd_open_ready_seen) begin
+        cmd_open_valid = 1'b0;
+      end
+      if (!cmd_open_valid && open_queue.size() > 0 && coin(70)) begin
+        cmd_open = open_queue.pop_front();
+        cmd_open_valid = 1'b1;
+      end
+    end
+  end
+
+  initial begin : drive_split
+    int index;
+    cmd_split_valid = 1'b0;
+    cmd_split = '0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      #1;
+      if (cmd_split_valid && cmd_split_ready_seen) cmd_split_valid = 1'b0;
+      if (!cmd_split_valid && coin(60)) begin
+        index = pick_ready(split_pool);
+        if (index >= 0) begin
+          cmd_split.slot = slot_t'(split_pool[index].slot);
+          cmd_split.task_count = 32'(split_pool[index].count);
+          cmd_split.status = split_pool[index].status;
+          split_pool.delete(index);
+          cmd_split_valid = 1'b1;
+        end
+      end
+    end
+  end
+
+  initial begin : drive_done
+    int index;
+    task_done_valid = 1'b0;
+    task_done = '0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      #1;
+      if (task_done_valid && task_done_ready_seen) task_done_valid = 1'b0;
+      if (!task_done_valid && coin(80)) begin
+        index = pick_ready(done_pool);
+        if (index >= 0) begin
+          task_done = '0;
+          task_done.slot = slot_t'(done_pool[index].slot);
+          task_done.tag = tag_t'($urandom);
+          task_done.status = done_pool[index].status;
+          task_done.const_time = 1'($urandom);
+          task_done.ct_class = ct_class_e'($urandom_range(0, 3));
+          done_pool.delete(index);
+          task_done_valid = 1'b1;
+        end
+      end
+    end
+  end
+
+  initial begin : drive_admin
+    int index;
+    admin_cpl_valid = 1'b0;
+    admin_cpl = '0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      #1;
+      if (admin_cpl_valid && admin_cpl_ready_seen) admin_cpl_valid = 1'b0;
+      if (!admin_cpl_valid && coin(30)) begin
+        index = pick_ready(admin_pool);
+        if (index >= 0) begin
+          admin_cpl.slot = slot_t'(admin_pool[index].slot);
+          admin_cpl.discard = commands[admin_pool[index].slot].discard;
+          admin_cpl.dw0 = commands[admin_pool[index].slot].dw0;
+          admin_cpl.status = admin_pool[index].status;
+          admin_pool.delete(index);
+          admin_cpl_valid = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Handshakes seen at the falling edge, used by the drivers after the next rising edge
+  always @(negedge clk) begin
+    cmd_open_ready_seen  <= cmd_open_valid && cmd_open_ready;
+    cmd_split_ready_seen <= cmd_split_valid && cmd_split_ready;
+    task_done_ready_seen <= task_done_valid && task_done_ready;
+    admin_cpl_ready_seen <= admin_cpl_valid && admin_cpl_ready;
+    if (rst_n && cmd_open_valid && cmd_open_ready) commands[cmd_open.slot].opened <= 1'b1;
+    if (rst_n && admin_cpl_valid && admin_cpl_ready) admin_done_at[int'(admin_cpl.slot)] = cycle;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host memory and write channel
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned addr;
+    int slot;
+    int q;
+    int ready_at;
+    bit error;
+  } b_entry_t;
+
+  logic [127:0] cq_entry[NumQueues][int];
+  bit cq_unconsumed[NumQueues][int];
+  longint unsigned aw_queue[$];
+  haxi_w_t w_queue[$];
+  b_entry_t b_queue[$];
+  int b_errors_sent = 0;
+  int b_sent = 0;
+  int error_statuses = 0;
+
+  always @(posedge clk) begin
+    #1;
+    host_aw_ready = coin(ready_percent);
+    host_w_ready  = coin(ready_percent);
+  end
+
+  function automatic int cq_of_address(longint unsigned addr);
+    foreach (cq_ids[i]) begin
+      int q = cq_ids[i];
+      if (addr >= cq_base[q] && addr < cq_base[q] + 64'(16 * (cq_size[q] + 1))) return q;
+    end
+    return -1;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (host_aw_valid && host_aw_ready) begin
+        if (host_aw.len != 0) begin
+          $error("CQE write with len %0d", host_aw.len);
+          errors++;
+        end
+        aw_queue.push_back(host_aw.addr);
+      end
+      if (host_w_valid && host_w_ready) w_queue.push_back(host_w);
+      while (aw_queue.size() > 0 && w_queue.size() > 0) begin
+        accept_write(aw_queue.pop_front(), w_queue.pop_front());
+      end
+    end
+  end
+
+  // The slot may be reused once its write response is back, so the CQE is
+  // checked against its command when it is written.
+  task automatic check_cqe(int slot, int q, cqe_t cqe);
+    if (commands[slot].cqid != q) begin
+      $error("CQE of sqid %0d cid %0d posted on CQ %0d", cqe.sqid, cqe.cid, q);
+      errors++;
+    end
+    if (commands[slot].cqe_seen) begin
+      $error("second CQE for slot %0d", slot);
+      errors++;
+    end
+    commands[slot].cqe_seen = 1;
+    if ({cqe.sct, cqe.sc} != commands[slot].status) begin
+      $error("CQE sqid %0d cid %0d status %h, expected %h", cqe.sqid, cqe.cid, {cqe.sct, cqe.sc},
+             commands[slot].status);
+      errors++;
+    end
+    if (cqe.dw0 != (commands[slot].admin ? commands[slot].dw0 : 32'h0)) begin
+      $error("CQE sqid %0d cid %0d dw0 %h", cqe.sqid, cqe.cid, cqe.dw0);
+      errors++;
+    end
+    if (cqe.sqhd != sq_head[cqe.sqid]) begin
+      $error("CQE sqid %0d sqhd %0d, expected %0d", cqe.sqid, cqe.sqhd, sq_head[cqe.sqid]);
+      errors++;
+    end
+    if (cqe.dw1 != 0 || cqe.dnr || cqe.more || cqe.crd != 0) begin
+      $error("CQE reserved fields set");
+      errors++;
+    end
+  endtask
+
+  task automatic accept_write(longint unsigned addr, haxi_w_t beat);
+    int lane = int'(addr[5:4]);
+    int q = cq_of_address(addr);
+    int position;
+    cqe_t cqe;
+    int slot;
+    longint key;
+
+    if (addr[3:0] != 0 || q < 0) begin
+      $error("CQE write to %h outside every CQ", addr);
+      errors++;
+      return;
+    end
+    if (beat.strb != (64'hFFFF << (16 * lane)) || !beat.last) begin
+      $error("CQE write strobes %h for lane %0d", beat.strb, lane);
+      errors++;
+    end
+    cqe = cqe_t'(beat.data >> (128 * lane));
+    position = int'((addr - cq_base[q]) >> 4);
+    if (cq_unconsumed[q].exists(position) && cq_unconsumed[q][position]) begin
+      $error("CQ %0d entry %0d overwritten before the host consumed it", q, position);
+      errors++;
+    end
+    cq_entry[q][position] = 128'(cqe);
+    cq_unconsumed[q][position] = 1;
+    key = key_of(int'(cqe.sqid), int'(cqe.cid));
+    slot = slot_by_key.exists(key) ? slot_by_key[key] : -1;
+    if (slot < 0 || !commands[slot].active) begin
+      $error("CQE for unknown command sqid %0d cid %0d", cqe.sqid, cqe.cid);
+      errors++;
+    end else begin
+      check_cqe(slot, q, cqe);
+    end
+    b_queue.push_back('{addr, slot, q, cycle + $urandom_range(0, b_delay_max), coin(b_error_percent)
+                      });
+  endtask
+
+  // Write responses in order, after a random delay
+  always @(posedge clk) begin
+    #1;
+    if (!rst_n) begin
+      host_b_valid = 1'b0;
+    end else if (!host_b_valid || b_taken) begin
+      if (b_taken) void'(b_queue.pop_front());
+      host_b_valid = b_queue.size() > 0 && int'(cycle) >= b_queue[0].ready_at;
+      host_b.id = '0;
+      host_b.resp = (host_b_valid && b_queue[0].error) ? 2'b10 : 2'b00;
+    end
+  end
+
+  int uncovered[NumQueues][$];
+  int irq_count[NumQueues] = '{default: 0};
+
+  always @(negedge clk) begin
+    b_taken <= 1'b0;
+    if (rst_n && host_b_valid && host_b_ready) begin
+      automatic b_entry_t entry = b_queue[0];
+      b_taken <= 1'b1;
+      b_sent++;
+      if (entry.slot >= 0) begin
+        commands[entry.slot].b_done = 1;
+        if (commands[entry.slot].status != StsSuccess) error_statuses++;
+      end
+      if (entry.error) b_errors_sent++;
+      else if (cq_irq[entry.q] != 0) uncovered[entry.q].push_back(cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host consumer and head doorbells
+  // ---------------------------------------------------------------------------
+
+  int host_head[NumQueues] = '{default: 0};
+  bit host_phase[NumQueues] = '{default: 0};
+  int db_head[NumQueues] = '{default: 0};
+  int consumed_since_db[NumQueues] = '{default: 0};
+  int consumed_per_cq[NumQueues] = '{default: 0};
+  doorbell_t db_queue[$];
+  cq_consumed_t consumed_expect[$];
+  int bad_db_expect = 0;
+  int bad_db_seen = 0;
+
+  function automatic bit stalled(int q);
+    return q == stall_cq && int'(cycle) >= stall_start && int'(cycle) < stall_start + stall_cycles;
+  endfunction
+
+  task automatic consume(int q);
+    int   position = host_head[q];
+    cqe_t cqe;
+
+    if (!cq_unconsumed[q].exists(position) || !cq_unconsumed[q][position]) return;
+    cqe = cqe_t'(cq_entry[q][position]);
+    if (cqe.phase != host_phase[q]) begin
+      $error("CQ %0d entry %0d has phase %0b, expected %0b", q, position, cqe.phase, host_phase[q]);
+      errors++;
+    end
+    cq_unconsumed[q][position] = 0;
+    seen_cqes++;
+    consumed_per_cq[q]++;
+    consumed_since_db[q]++;
+    host_head[q] = (host_head[q] == cq_size[q]) ? 0 : host_head[q] + 1;
+    if (host_head[q] == 0) host_phase[q] = !host_phase[q];
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && setup_done) begin
+      foreach (cq_ids[i]) begin
+        automatic int q = cq_ids[i];
+        if (!stalled(q) && coin(60)) consume(q);
+        if (consumed_since_db[q] > 0 && (coin(30) || consumed_since_db[q] >= 3)) begin
+          doorbell_t db;
+          db.qid   = qid_t'(q);
+          db.value = qptr_t'(host_head[q]);
+          db_queue.push_back(db);
+          consumed_since_db[q] = 0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    cq_db_valid = 1'b0;
+    if (rst_n && db_queue.size() > 0) begin
+      automatic doorbell_t db = db_queue.pop_front();
+      automatic int q = int'(db.qid);
+      cq_db_valid = 1'b1;
+      cq_db = db;
+      if (!is_used_cq(q) || int'(db.value) > cq_size[q]) begin
+        bad_db_expect++;
+      end else begin
+        cq_consumed_t expect_pulse;
+        expect_pulse.cqid = db.qid;
+        expect_pulse.count = qptr_t'((int'(db.value) - db_head[q] + cq_size[q] + 1) % (cq_size[q] + 1));
+        consumed_expect.push_back(expect_pulse);
+        db_head[q] = int'(db.value);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && cq_consumed_valid) begin
+      if (consumed_expect.size() == 0) begin
+        $error("cq_consumed without a doorbell");
+        errors++;
+      end else begin
+        automatic cq_consumed_t expect_pulse = consumed_expect.pop_front();
+        if (cq_consumed != expect_pulse) begin
+          $error("cq_consumed cq %0d count %0d, expected cq %0d count %0d", cq_consumed.cqid,
+                 cq_consumed.count, expect_pulse.cqid, expect_pulse.count);
+          errors++;
+        end
+      end
+    end
+    if (rst_n && events.bad_cq_doorbell) bad_db_seen++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot frees, statistics and interrupts
+  // ---------------------------------------------------------------------------
+
+  int cqe_error_events = 0;
+  int done_stats = 0;
+  int error_stats = 0;
+  int msix_stats = 0;
+  int msix_seen = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && slot_free_valid) begin
+      automatic int slot = int'(slot_free.slot);
+      if (!commands[slot].active) begin
+        $error("slot_free for idle slot %0d", slot);
+        errors++;
+      end else begin
+        if (int'(slot_free.sqid) != commands[slot].sqid) begin
+          $error("slot_free slot %0d sqid %0d, expected %0d", slot, slot_free.sqid,
+                 commands[slot].sqid);
+          errors++;
+        end
+        if (commands[slot].discard) begin
+          if (!admin_done_at.exists(slot) || admin_done_at[slot] >= int'(cycle)) begin
+            $error("discard freed slot %0d before its admin answer", slot);
+            errors++;
+          end
+          admin_done_at.delete(slot);
+        end else if (!commands[slot].b_done) begin
+          $error("slot %0d freed before its CQE write response", slot);
+          errors++;
+        end
+        commands[slot].active = 0;
+        outstanding_per_cq[commands[slot].cqid]--;
+        free_slots.push_back(slot);
+        freed_slots++;
+      end
+    end
+    if (rst_n) begin
+      if (events.cqe_error) cqe_error_events++;
+      if (stats.cmd_done) done_stats++;
+      if (stats.cmd_error) error_stats++;
+      if (stats.msix_sent) msix_stats++;
+      if (events.fetch_error || events.dram_error || events.table_full || events.bad_sq_doorbell) begin
+        $error("event raised that cq_post does not own");
+        errors++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    msix_ready = coin(msix_ready_percent);
+  end
+
+  // A CQE counts toward an interrupt only if its write response came two or more edges earlier
+  always @(negedge clk) begin
+    if (rst_n && msix_valid && msix_ready) begin
+      automatic int q = vector_cq.exists(int'(msix_vector)) ? vector_cq[int'(msix_vector)] : -1;
+      automatic int covered = 0;
+      automatic int oldest = 0;
+      msix_seen++;
+      if (q < 0 || cq_irq[q] == 0) begin
+        $error("MSI-X vector %0d for a CQ without interrupts", msix_vector);
+        errors++;
+      end else begin
+        while (uncovered[q].size() > 0 && uncovered[q][0] <= int'(cycle) - 2) begin
+          if (covered == 0) oldest = uncovered[q][0];
+          covered++;
+          void'(uncovered[q].pop_front());
+        end
+        if (covered == 0) begin
+          $error("MSI-X for CQ %0d with no CQE write response before it", q);
+          errors++;
+        end else if (covered < cq_count[q] + 1 && cq_time[q] == 0) begin
+          $error("MSI-X for CQ %0d after %0d CQEs, coalescing asks %0d", q, covered,
+                 cq_count[q] + 1);
+          errors++;
+        end else if (covered < cq_count[q] + 1 && int'(cycle) - oldest < (cq_time[q] - 1) * 256) begin
+          $error("MSI-X for CQ %0d after %0d cycles, time limit %0d", q, int'(cycle) - oldest,
+                 cq_time[q] * 256);
+          errors++;
+        end
+        irq_count[q]++;
+      end
+    end
+  end
+
+  // Interrupts are late neither by count nor by time
+  int irq_slack = 0;
+  always @(negedge clk) begin
+    if (rst_n && setup_done) begin
+      foreach (cq_ids[i]) begin
+        automatic int q = cq_ids[i];
+        if (uncovered[q].size() > 0) begin
+          automatic int waited = int'(cycle) - uncovered[q][0];
+          if (cq_time[q] != 0 && waited > cq_time[q] * 256 + irq_slack) begin
+            $error("CQ %0d CQE unsignalled for %0d cycles", q, waited);
+            errors++;
+            void'(uncovered[q].pop_front());
+          end
+          if (uncovered[q].size() > cq_count[q] + 1 + irq_slack / 4) begin
+            $error("CQ %0d has %0d unsignalled CQEs", q, uncovered[q].size());
+            errors++;
+            uncovered[q].delete();
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset in mid-traffic
+  // ---------------------------------------------------------------------------
+
+  // Drops everything in flight on both sides, then checks that an open is
+  // taken in the first cycle after reset and completes once the CQs are set up.
+  task automatic mid_traffic_reset();
+    cmd_open_t first_open;
+
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    setup_done = 0;
+    {cmd_open_valid, cmd_split_valid, task_done_valid, admin_cpl_valid} = '0;
+    {host_b_valid, cq_db_valid, tbl_wr_valid} = '0;
+    open_queue.delete();
+    split_pool.delete();
+    done_pool.delete();
+    admin_pool.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    b_queue.delete();
+    db_queue.delete();
+    consumed_expect.delete();
+    slot_by_key.delete();
+    admin_done_at.delete();
+    free_slots.delete();
+    foreach (commands[slot]) commands[slot] = '{default: 0};
+    for (int slot = 0; slot < SlotPool; slot++)
+      free_slots.push_back(slot * 10 + $urandom_range(0, 9));
+    for (int q = 0; q < NumQueues; q++) begin
+      uncovered[q].delete();
+      cq_unconsumed[q].delete();
+      cq_entry[q].delete();
+      host_head[q] = 0;
+      host_phase[q] = 1'b1;
+      db_head[q] = 0;
+      consumed_since_db[q] = 0;
+      outstanding_per_cq[q] = 0;
+    end
+    {expected_cqes, seen_cqes, freed_slots, issued_commands, discards}  = '0;
+    {b_errors_sent, b_sent, error_statuses, bad_db_expect, bad_db_seen} = '0;
+    {cqe_error_events, done_stats, error_stats, msix_stats, msix_seen}  = '0;
+    repeat (3) @(posedge clk);
+
+    // An open queued before release is driven in the first cycle out of reset
+    issue_command();
+    first_open = open_queue.pop_front();
+    #1;
+    rst_n = 1'b1;
+    cmd_open = first_open;
+    cmd_open_valid = 1'b1;
+    @(negedge clk);
+    if (!cmd_open_ready) begin
+      $error("cmd_open not ready in the first cycle after reset");
+      errors++;
+    end
+    if (!cq_idle) begin
+      $error("cq_idle low after reset");
+      errors++;
+    end
+    setup_queues();
+    setup_done = 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin : watchdog
+    #(10 * 2_000_000);
+    $fatal(1, "watchdog: simulation ran past 2,000,000 cycles");
+  end
+
+  initial begin : main
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    commands_to_run = 1500;
+    b_error_percent = 0;
+    discard_percent = 10;
+    ready_percent = 70;
+    msix_ready_percent = 70;
+    b_delay_max = 12;
+    stall_cq = -1;
+    stall_start = 0;
+    stall_cycles = 0;
+    directed_coalesce = 0;
+    irq_slack = 400;
+    case (test_name)
+      "random":  ;
+      "cq_full": begin
+        stall_cq = 1;
+        stall_start = 2000;
+        stall_cycles = 8000;
+      end
+      "coalesce": begin
+        directed_coalesce = 1;
+        msix_ready_percent = 100;
+        ready_percent = 100;
+        b_delay_max = 4;
+        irq_slack = 16;
+      end
+      "b_error": b_error_percent = 5;
+      "backpressure": begin
+        ready_percent = 25;
+        msix_ready_percent = 20;
+        b_delay_max = 80;
+        irq_slack = 1200;
+      end
+      "discard": discard_percent = 60;
+      "reset":   reset_after = 300 + $urandom_range(0, 200);
+      default:   $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    tbl_wr_valid = 1'b0;
+    tbl_wr = '0;
+    cq_db_valid = 1'b0;
+    cq_db = '0;
+    host_b_valid = 1'b0;
+    host_b = '0;
+    foreach (dom_cfg[d]) dom_cfg[d] = '0;
+    foreach (sq_head[q]) sq_head[q] = qptr_t'(q * 7 + 3);
+    for (int slot = 0; slot < SlotPool; slot++)
+    free_slots.push_back(slot * 10 + $urandom_range(0, 9));
+    foreach (host_phase[q]) host_phase[q] = 1'b1;
+    foreach (commands[slot]) commands[slot] = '{default: 0};
+
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    if (cq_idle !== 1'b1) begin
+      $error("cq_idle low after reset");
+      errors++;
+    end
+    setup_queues();
+    setup_done = 1;
+
+    // Doorbells the DUT must refuse
+    db_queue.push_back('{qid: 8'(1), value: qptr_t'(cq_size[1] + 1)});
+    db_queue.push_back('{qid: 8'(7), value: 16'd0});
+
+    if (reset_after > 0) begin
+      for (int i = 0; i < reset_after; i++) issue_command();
+      repeat ($urandom_range(0, 60)) @(posedge clk);
+      mid_traffic_reset();
+    end
+
+    for (int i = 0; i < commands_to_run; i++) begin
+      issue_command();
+      if ($urandom_range(0, 3) == 0) @(posedge clk);
+    end
+
+    // Drain
+    fork
+      begin
+        wait (freed_slots == issued_commands && seen_cqes == expected_cqes);
+      end
+      begin
+        repeat (200_000) @(posedge clk);
+        $error("drain timed out: %0d of %0d slots freed, %0d of %0d CQEs seen", freed_slots,
+               issued_commands, seen_cqes, expected_cqes);
+        errors++;
+      end
+    join_any
+    disable fork;
+    repeat (4 * 256 + irq_slack + 50) @(posedge clk);
+
+    // End checks
+    if (!cq_idle) begin
+      $error("cq_idle low after drain");
+      errors++;
+    end
+    if (cqe_error_events != b_errors_sent) begin
+      $error("%0d cqe_error events for %0d error responses", cqe_error_events, b_errors_sent);
+      errors++;
+    end
+    if (done_stats != b_sent || error_stats != error_statuses || msix_stats != msix_seen) begin
+      $error("stats done %0d/%0d error %0d/%0d msix %0d/%0d", done_stats, b_sent, error_stats,
+             error_statuses, msix_stats, msix_seen);
+      errors++;
+    end
+    if (bad_db_seen != bad_db_expect) begin
+      $error("%0d bad doorbell events, expected %0d", bad_db_seen, bad_db_expect);
+      errors++;
+    end
+    foreach (cq_ids[i]) begin
+      automatic int q = cq_ids[i];
+      if (cq_irq[q] != 0 && cq_time[q] != 0 && uncovered[q].size() != 0) begin
+        $error("CQ %0d left %0d CQEs unsignalled", q, uncovered[q].size());
+        errors++;
+      end
+      if (cq_irq[q] != 0 && uncovered[q].size() > cq_count[q]) begin
+        $error("CQ %0d left %0d CQEs unsignalled past its count", q, uncovered[q].size());
+        errors++;
+      end
+    end
+    if (stall_cq >= 0 && stalled_progress < 20) begin
+      $error("other CQs made %0d completions while CQ %0d was full", stalled_progress, stall_cq);
+      errors++;
+    end
+    if (stall_cq >= 0 && !stall_full_seen) begin
+      $error("stalled CQ %0d never filled", stall_cq);
+      errors++;
+    end
+
+    $display("%0d commands, %0d CQEs, %0d discards, %0d MSI-X, %0d B errors", issued_commands,
+             seen_cqes, discards, msix_seen, b_errors_sent);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+  // Progress of other CQs while the stalled CQ is full
+  always @(negedge clk) begin
+    if (stall_cq >= 0 && stalled(stall_cq)) begin
+      automatic int filled = 0;
+      for (int p = 0; p <= cq_size[stall_cq]; p++) begin
+        if (cq_unconsumed[stall_cq].exists(p)) filled += int'(cq_unconsumed[stall_cq][p]);
+      end
+      if (filled == cq_size[stall_cq] && !stall_full_seen) begin
+        stall_full_seen = 1;
+        others_at_full  = seen_cqes - consumed_per_cq[stall_cq];
+      end
+      if (stall_full_seen)
+        stalled_progress = seen_cqes - consumed_per_cq[stall_cq] - others_at_full;
+    end
+  end
+
+endmodule
