@@ -177,7 +177,16 @@ module cbg_qos
   logic [15:0] read_addr;
   logic [31:0] read_data;
 
-  assign s_mgmt_awready = s_mgmt_awvalid && s_mgmt_wvalid && (!s_mgmt_bvalid || s_mgmt_bready);
+  // The slave opens one cycle after reset so that no access lands in reset
+  logic        active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) active <= 1'b0;
+    else active <= 1'b1;
+  end
+
+  assign s_mgmt_awready = active && s_mgmt_awvalid && s_mgmt_wvalid &&
+      (!s_mgmt_bvalid || s_mgmt_bready);
   assign s_mgmt_wready = s_mgmt_awready;
   assign write_fire = s_mgmt_awready;
   assign write_addr = s_mgmt_awaddr;
@@ -191,7 +200,7 @@ module cbg_qos
     else if (s_mgmt_bready) s_mgmt_bvalid <= 1'b0;
   end
 
-  assign s_mgmt_arready = !read_pending && (!s_mgmt_rvalid || s_mgmt_rready);
+  assign s_mgmt_arready = active && !read_pending && (!s_mgmt_rvalid || s_mgmt_rready);
   assign read_fire = s_mgmt_arvalid && s_mgmt_arready;
 
   // Region decode of the write address

@@ -55,8 +55,16 @@ module cbg_qos_bar
   // Byte strobes are ignored because the host writes whole dwords
   assign unused_strobes = ^s_bar_wstrb;
 
+  // The slave opens one cycle after reset so that no access lands in reset
+  logic active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) active <= 1'b0;
+    else active <= 1'b1;
+  end
+
   // Write channel
-  assign s_bar_awready = s_bar_awvalid && s_bar_wvalid && (!s_bar_bvalid || s_bar_bready);
+  assign s_bar_awready = active && s_bar_awvalid && s_bar_wvalid && (!s_bar_bvalid || s_bar_bready);
   assign s_bar_wready = s_bar_awready;
   assign write_fire = s_bar_awready;
   assign s_bar_bresp = 2'b00;
@@ -120,7 +128,7 @@ module cbg_qos_bar
   end
 
   // Read channel
-  assign s_bar_arready = !read_pending && (!s_bar_rvalid || s_bar_rready);
+  assign s_bar_arready = active && !read_pending && (!s_bar_rvalid || s_bar_rready);
   assign read_fire = s_bar_arvalid && s_bar_arready;
 
   always_comb begin
