@@ -197,6 +197,24 @@ module cbg_host_axi_mux #(
 
   assign b_ready = client_b_ready[b_client];
 
+  // The host's R and B channels open one cycle after reset, so that no
+  // response is taken while the mux is in reset
+  logic active;
+  logic host_r_open_valid;
+  logic host_r_open_ready;
+  logic host_b_open_valid;
+  logic host_b_open_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) active <= 1'b0;
+    else active <= 1'b1;
+  end
+
+  assign host_r_open_valid = active && host_r_valid;
+  assign host_r_ready = active && host_r_open_ready;
+  assign host_b_open_valid = active && host_b_valid;
+  assign host_b_ready = active && host_b_open_ready;
+
   // Host-side registers
   if (HostRegs) begin : g_host_regs
     cbg_skid #(
@@ -217,8 +235,8 @@ module cbg_host_axi_mux #(
     ) u_r_skid (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (host_r_valid),
-        .in_ready (host_r_ready),
+        .in_valid (host_r_open_valid),
+        .in_ready (host_r_open_ready),
         .in_data  (host_r),
         .out_valid(r_valid),
         .out_ready(r_ready),
@@ -256,8 +274,8 @@ module cbg_host_axi_mux #(
     ) u_b_skid (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (host_b_valid),
-        .in_ready (host_b_ready),
+        .in_valid (host_b_open_valid),
+        .in_ready (host_b_open_ready),
         .in_data  (host_b),
         .out_valid(b_valid),
         .out_ready(b_ready),
@@ -267,8 +285,8 @@ module cbg_host_axi_mux #(
     assign host_ar_valid = ar_valid;
     assign ar_ready = host_ar_ready;
     assign host_ar = ar;
-    assign r_valid = host_r_valid;
-    assign host_r_ready = r_ready;
+    assign r_valid = host_r_open_valid;
+    assign host_r_open_ready = r_ready;
     assign r = host_r;
     assign host_aw_valid = aw_valid;
     assign aw_ready = host_aw_ready;
@@ -276,8 +294,8 @@ module cbg_host_axi_mux #(
     assign host_w_valid = w_valid;
     assign w_ready = host_w_ready;
     assign host_w = w;
-    assign b_valid = host_b_valid;
-    assign host_b_ready = b_ready;
+    assign b_valid = host_b_open_valid;
+    assign host_b_open_ready = b_ready;
     assign b = host_b;
   end
 
