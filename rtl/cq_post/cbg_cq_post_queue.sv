@@ -137,17 +137,28 @@ module cbg_cq_post_queue
   assign doorbell_count = (cq_db.value >= doorbell_head) ? cq_db.value - doorbell_head :
       cq_db.value - doorbell_head + doorbell_size + qptr_t'(1);
 
+  // A discarded admin command never takes a CQ 0 entry, so its reservation
+  // goes back to cbg_sq_fetch as if the host had consumed it. The return waits
+  // for a cycle without a doorbell.
+  qptr_t discard_owed;
+  logic  discard_emit;
+
+  assign discard_emit = !(cq_db_valid && doorbell_ok) && (discard_owed != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cq_consumed_valid <= 1'b0;
       cq_consumed <= '0;
       bad_doorbell <= 1'b0;
     end else begin
-      cq_consumed_valid <= cq_db_valid && doorbell_ok;
+      cq_consumed_valid <= (cq_db_valid && doorbell_ok) || discard_emit;
       bad_doorbell <= cq_db_valid && !doorbell_ok;
-      if (cq_db_valid) begin
+      if (cq_db_valid && doorbell_ok) begin
         cq_consumed.cqid  <= cq_db.qid;
         cq_consumed.count <= doorbell_count;
+      end else if (discard_emit) begin
+        cq_consumed.cqid  <= '0;
+        cq_consumed.count <= discard_owed;
       end
     end
   end
@@ -167,9 +178,19 @@ module cbg_cq_post_queue
 
   assign append = completion_valid && !completion.discard;
   assign discard_free = completion_valid && completion.discard;
-  assign append_cq = CqIndexW'(completion.cqid);
+
+  // Discard returns owed to CQ 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_owed <= '0;
+    end else begin
+      discard_owed <= (discard_emit ? '0 : discard_owed) + qptr_t'(discard_free);
+    end
+  end
+
+  assign append_cq  = CqIndexW'(completion.cqid);
   assign link_write = append && list_valid[append_cq];
-  assign link_addr = list_tail[append_cq];
+  assign link_addr  = list_tail[append_cq];
 
   // ---------------------------------------------------------------------------
   // CQE build

@@ -647,9 +647,15 @@ module tb_cq_post;
     end
   end
 
+  // A discarded admin command hands its CQ 0 entry back through cq_consumed
+  int discard_returned = 0;
+
   always @(negedge clk) begin
     if (rst_n && cq_consumed_valid) begin
-      if (consumed_expect.size() == 0) begin
+      if (cq_consumed.cqid == 0 && (consumed_expect.size() == 0 ||
+                                    cq_consumed != consumed_expect[0])) begin
+        discard_returned += int'(cq_consumed.count);
+      end else if (consumed_expect.size() == 0) begin
         $error("cq_consumed without a doorbell");
         errors++;
       end else begin
@@ -816,6 +822,7 @@ module tb_cq_post;
       outstanding_per_cq[q] = 0;
     end
     {expected_cqes, seen_cqes, freed_slots, issued_commands, discards}  = '0;
+    discard_returned = 0;
     {b_errors_sent, b_sent, error_statuses, bad_db_expect, bad_db_seen} = '0;
     {cqe_error_events, done_stats, error_stats, msix_stats, msix_seen}  = '0;
     repeat (3) @(posedge clk);
@@ -979,6 +986,11 @@ module tb_cq_post;
     end
     if (stall_cq >= 0 && !stall_full_seen) begin
       $error("stalled CQ %0d never filled", stall_cq);
+      errors++;
+    end
+
+    if (discard_returned != discards) begin
+      $error("%0d CQ 0 entries returned for %0d discards", discard_returned, discards);
       errors++;
     end
 
