@@ -1,0 +1,324 @@
+// Namespace dispatcher. Checked I/O commands wait in one linked list per
+// namespace (next pointers in a RAM indexed by slot) and leave by deficit round
+// robin, with each namespace's quantum set by its dispatch weight in 4 KiB
+// units. The first two list entries of every namespace sit in flops so that
+// one namespace can dispatch in back-to-back cycles while the RAM fetches the
+// third. The command fields wait in a slot RAM and the namespace mode bits are
+// sampled when the command leaves.
+module cbg_sq_dispatch
+  import cbg_pkg::*;
+#(
+    parameter int unsigned NumNs = 32,
+    parameter int unsigned NumSlots = 1024,
+    parameter int unsigned CostWidth = 17,
+    parameter type cmd_t = cbg_pkg::cmd_t,
+    parameter type dispatch_t = cbg_pkg::dispatch_t
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  ns_cfg_t                   ns_cfg        [NumNs],
+    input  logic                      store_valid,
+    input  cmd_t                      store_cmd,
+    input  logic                      append_valid,
+    input  ns_t                       append_ns,
+    input  slot_t                     append_slot,
+    input  logic      [CostWidth-1:0] append_cost,
+    input  logic      [    NumNs-1:0] ns_eligible,
+    input  logic      [    NumNs-1:0] cmd_ns_ready,
+    output logic                      cmd_valid,
+    input  logic                      cmd_ready,
+    output cmd_t                      cmd,
+    output logic                      dispatch_valid,
+    output dispatch_t                 dispatch
+);
+
+  localparam int unsigned CountWidth = SlotW + 1;
+  localparam int unsigned DeficitWidth = CostWidth + 1;
+  localparam int unsigned NsIndexWidth = $clog2(NumNs);
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+
+  typedef logic [CostWidth-1:0] cost_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [DeficitWidth-1:0] deficit_t;
+
+  typedef struct packed {
+    slot_t slot;
+    cost_t cost;
+  } link_t;
+
+  typedef struct packed {
+    cmd_t        cmd;
+    logic [31:0] bytes;
+  } out_entry_t;
+
+  count_t                         count_q         [NumNs];
+  link_t                          head_q          [NumNs];
+  link_t                          second_q        [NumNs];
+  slot_t                          tail_q          [NumNs];
+  deficit_t                       deficit_q       [NumNs];
+  link_t                          second_eff      [NumNs];
+
+  logic                           link_pending;
+  ns_t                            link_ns;
+  link_t                          link_read;
+  logic                           link_rd_en;
+  slot_t                          link_rd_addr;
+  logic                           link_wr_en;
+
+  logic       [        NumNs-1:0] eligible;
+  // Only the grant index is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [        NumNs-1:0] cand_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           cand_valid;
+  logic       [ NsIndexWidth-1:0] cand_index;
+  ns_t                            cand;
+  ns_t                            current_q;
+  logic                           current_valid_q;
+  logic                           room;
+  logic                           current_ok;
+  logic                           switch_ns;
+  deficit_t                       cand_sum;
+  logic                           cand_ok;
+  logic                           pop_valid;
+  ns_t                            pop_ns;
+
+  logic                           stage1_valid;
+  ns_t                            stage1_ns;
+  logic                           stage2_valid;
+  ns_t                            stage2_ns;
+  cmd_t                           stored_cmd;
+  out_entry_t                     out_in;
+  out_entry_t                     out_entry;
+  logic                           out_valid;
+  // Only the assertions read out_in_ready, since picks wait for output room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [OutCountWidth-1:0] out_count;
+
+  // Second entry, possibly still in the RAM output
+  always_comb begin
+    for (int n = 0; n < int'(NumNs); n++) begin
+      second_eff[n] = (link_pending && link_ns == ns_t'(n)) ? link_read : second_q[n];
+    end
+  end
+
+  // Deficit round robin
+  always_comb begin
+    for (int n = 0; n < int'(NumNs); n++) begin
+      eligible[n] = (count_q[n] != '0) && ns_eligible[n] && cmd_ns_ready[n];
+    end
+  end
+
+  cbg_rr_arb #(
+      .Requesters(NumNs)
+  ) u_ns_rr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (eligible),
+      .hold     (1'b0),
+      .accept   (switch_ns),
+      .gnt_valid(cand_valid),
+      .gnt      (cand_gnt),
+      .gnt_index(cand_index)
+  );
+
+  assign cand = ns_t'(cand_index);
+  assign room = 32'(out_count) + 32'(stage1_valid) + 32'(stage2_valid) < OutDepth;
+  assign current_ok = current_valid_q && eligible[current_q]
+      && (deficit_q[current_q] >= deficit_t'(head_q[current_q].cost));
+  assign switch_ns = room && !current_ok && cand_valid;
+
+  always_comb begin
+    logic [7:0] weight;
+    weight = ns_cfg[cand].dispatch_weight;
+    if (weight == '0) weight = 8'd1;
+    cand_sum = deficit_q[cand] + deficit_t'(weight);
+    if (cand_sum < deficit_q[cand]) cand_sum = '1;
+  end
+
+  assign cand_ok = cand_sum >= deficit_t'(head_q[cand].cost);
+  assign pop_valid = room && (current_ok || (switch_ns && cand_ok));
+  assign pop_ns = current_ok ? current_q : cand;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_q       <= '0;
+      current_valid_q <= 1'b0;
+    end else if (switch_ns) begin
+      current_q       <= cand;
+      current_valid_q <= 1'b1;
+    end
+  end
+
+  // Lists
+  assign link_rd_en   = pop_valid && (count_q[pop_ns] >= count_t'(3));
+  assign link_rd_addr = second_eff[pop_ns].slot;
+  assign link_wr_en   = append_valid && (count_q[append_ns] != '0);
+
+  cbg_ram_1r1w #(
+      .Depth    (NumSlots),
+      .Width    ($bits(link_t)),
+      .OutputReg(1'b0)
+  ) u_link_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (link_wr_en),
+      .wr_addr(tail_q[append_ns]),
+      .wr_data({append_slot, append_cost}),
+      .rd_en  (link_rd_en),
+      .rd_addr(link_rd_addr),
+      .rd_data(link_read)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_pending <= 1'b0;
+      link_ns      <= '0;
+    end else begin
+      link_pending <= link_rd_en;
+      if (link_rd_en) link_ns <= pop_ns;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int n = 0; n < int'(NumNs); n++) begin
+        count_q[n]   <= '0;
+        head_q[n]    <= '0;
+        second_q[n]  <= '0;
+        tail_q[n]    <= '0;
+        deficit_q[n] <= '0;
+      end
+    end else begin
+      for (int n = 0; n < int'(NumNs); n++) begin
+        logic  add;
+        logic  pop;
+        link_t fresh;
+        add   = append_valid && append_ns == ns_t'(n);
+        pop   = pop_valid && pop_ns == ns_t'(n);
+        fresh = {append_slot, append_cost};
+
+        count_q[n] <= count_q[n] + count_t'(add) - count_t'(pop);
+        if (add) tail_q[n] <= append_slot;
+
+        if (pop) begin
+          if (count_q[n] >= count_t'(2)) head_q[n] <= second_eff[n];
+          else if (add) head_q[n] <= fresh;
+          if (count_q[n] == count_t'(2) && add) second_q[n] <= fresh;
+        end else begin
+          if (count_q[n] == '0 && add) head_q[n] <= fresh;
+          if (count_q[n] == count_t'(1) && add) second_q[n] <= fresh;
+          else if (count_q[n] >= count_t'(2)) second_q[n] <= second_eff[n];
+        end
+
+        // Deficit
+        if (room && current_ok && current_q == ns_t'(n)) begin
+          deficit_q[n] <= deficit_q[n] - deficit_t'(head_q[n].cost);
+        end else if (switch_ns && cand == ns_t'(n)) begin
+          deficit_q[n] <= cand_ok ? cand_sum - deficit_t'(head_q[n].cost) : cand_sum;
+        end
+        if (pop && count_q[n] == count_t'(1) && !add) deficit_q[n] <= '0;
+      end
+    end
+  end
+
+  // Command fields by slot
+  cbg_ram_1r1w #(
+      .Depth    (NumSlots),
+      .Width    ($bits(cmd_t)),
+      .OutputReg(1'b1)
+  ) u_slot_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (store_valid),
+      .wr_addr(store_cmd.slot),
+      .wr_data(store_cmd),
+      .rd_en  (pop_valid),
+      .rd_addr(head_q[pop_ns].slot),
+      .rd_data(stored_cmd)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1_valid <= 1'b0;
+      stage1_ns    <= '0;
+      stage2_valid <= 1'b0;
+      stage2_ns    <= '0;
+    end else begin
+      stage1_valid <= pop_valid;
+      if (pop_valid) stage1_ns <= pop_ns;
+      stage2_valid <= stage1_valid;
+      if (stage1_valid) stage2_ns <= stage1_ns;
+    end
+  end
+
+  // Mode bits sampled at dispatch
+  // Only the mode bits of the namespace are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ns_cfg_t out_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_cfg = ns_cfg[stage2_ns];
+
+  always_comb begin
+    out_in.cmd = stored_cmd;
+    out_in.cmd.ns = stage2_ns;
+    out_in.cmd.domain = out_cfg.domain;
+    out_in.cmd.lba_fmt = out_cfg.lba_fmt;
+    out_in.cmd.dedup = out_cfg.dedup;
+    out_in.cmd.verify = out_cfg.verify;
+    out_in.cmd.const_time = out_cfg.const_time;
+    out_in.bytes = '0;
+    if (stored_cmd.kind == KindRead || stored_cmd.kind == KindWrite) begin
+      out_in.bytes = (32'(stored_cmd.nlb) + 32'd1) << ((out_cfg.lba_fmt == LbaFmt4k) ? 12 : 9);
+    end
+  end
+
+  cbg_fifo #(
+      .payload_t(out_entry_t),
+      .Depth    (OutDepth)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stage2_valid),
+      .in_ready (out_in_ready),
+      .in_data  (out_in),
+      .out_valid(out_valid),
+      .out_ready(cmd_ready),
+      .out_data (out_entry),
+      .count    (out_count)
+  );
+
+  assign cmd_valid = out_valid;
+  assign cmd = out_entry.cmd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_valid <= 1'b0;
+      dispatch       <= '0;
+    end else begin
+      dispatch_valid <= out_valid && cmd_ready;
+      dispatch.ns    <= out_entry.cmd.ns;
+      dispatch.bytes <= out_entry.bytes;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Output handshake and credit
+  assert property (@(posedge clk) disable iff (!rst_n) !stage2_valid || out_in_ready)
+  else $error("dispatch output overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid)
+  else $error("cmd_valid dropped before cmd_ready");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> $stable(cmd))
+  else $error("cmd changed before cmd_ready");
+  assert property (@(posedge clk) disable iff (!rst_n) !pop_valid || count_q[pop_ns] != '0)
+  else $error("pop from an empty list");
+  assert property (@(posedge clk) disable iff (!rst_n) !link_rd_en || !link_wr_en
+                   || link_rd_addr != tail_q[append_ns])
+  else $error("link read and write collide");
+`endif
+
+endmodule
