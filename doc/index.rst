@@ -1,0 +1,108 @@
+Fingerprint index (cbg_index)
+=============================
+
+The index maps a (domain, digest) pair to the flash block that holds that
+content. It lives in card DRAM as 2^k buckets of four 64-byte entries, and
+every digest has two candidate buckets. A 64-entry overflow store on chip
+takes the digests whose two buckets are both full. The unit reaches DRAM only
+through its client port of the metadata cache, one full line per request.
+
+Operations
+----------
+
+Each request takes one of eight operation slots. The slot locks both
+candidate buckets of its digest, reads the eight entry lines back to back,
+and then passes through a single decide stage, one slot per cycle. The decide
+stage also compares the digest against all 64 overflow entries, so the
+overflow store changes only there and never needs a lock of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Request
+     - Outcome
+   * - IdxLookup
+     - IdxHit with the block and location of the matching entry (bucket
+       entries first, bucket0 before bucket1, then the overflow store), else
+       IdxMiss.
+   * - IdxUpsert
+     - Replaces the block of an existing entry in place. Otherwise the entry
+       goes to the first free slot of the less loaded bucket (bucket0 on a
+       tie), else to the lowest free overflow slot. IdxDone carries the
+       location. With both buckets and the overflow store full the answer is
+       IdxNotIndexed, and ``events.table_full`` is pulsed once.
+   * - IdxReadLoc
+     - IdxDone with domain, digest and block of the entry at the location,
+       or IdxMiss when it is empty.
+   * - IdxDelete
+     - Clears the entry at the location only if it names the request's
+       block (IdxDone), else IdxMiss. Deleting an entry that an upsert has
+       since replaced therefore does nothing.
+
+The candidate buckets are ``digest[k-1:0]`` and ``digest[k+31:32]``. When
+both are the same bucket, it is read twice and counted once for the load.
+
+Locks and ordering
+------------------
+
+A slot waits for every older slot that holds one of its buckets, where at
+least one of the two writes (IdxUpsert or IdxDelete). Lookups and location
+reads share buckets freely. Operations on other buckets go ahead, so a
+request waits at the port only when all eight slots are busy. Conflicting
+operations therefore take effect in the order in which they were accepted.
+
+The lock is released when the slot's line write is issued to the cache, or
+at the decision when nothing is written. This is safe because the cache
+serves the requests to one line in acceptance order. The answer to a write
+is sent only after the cache has answered the line write, so a caller that
+releases a digest on the answer knows that the entry is in the cache.
+
+IdxReadLoc and IdxDelete of an overflow slot read the on-chip copy and take
+no bucket lock. They are ordered against operations that have already been
+decided, which is what the freeing steps need, because they hold the digest.
+
+Overflow store and its DRAM mirror
+----------------------------------
+
+Every overflow insert, replace or delete also writes the entry's line at
+``index_base + 2^k * 256 + slot * 64``, in the bucket entry format. On every
+rising edge of ``glb_cfg.enable``, including the first one after reset, the
+unit waits until it is idle and reads these 64 lines back into the store.
+``req_ready`` stays low until the last line has arrived. After a planned
+reset the store therefore holds what it held before. Firmware must clear the
+whole index region, buckets and overflow lines, before the first enable of a
+new index.
+
+Numbers for verification
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Operations in flight
+     - 8
+   * - Line reads per lookup or upsert
+     - 8, plus one write for an upsert
+   * - Lookup latency with the cache at 60 cycles
+     - 77 cycles measured at one lookup per 195 cycles, never waiting
+   * - Overflow reload
+     - 64 line reads after each rising edge of ``glb_cfg.enable``
+   * - Cache request ids
+     - bit 7 reload, bits 6:4 slot, bit 3 write, bits 2:0 line
+
+Tests
+-----
+
+The unit testbench (``dv/unit/index``) runs the unit against a line memory
+that answers in order per line and out of order across lines, and checks
+every answer against a bucket and overflow model applied in acceptance
+order. ``random`` mixes all four operations over 28 keys and 16 buckets.
+``collide`` puts 90 keys on the same two buckets, which fills the overflow
+store and reaches table full. ``reload`` resets the unit alone after filling
+the overflow store and looks every key up again. ``throughput`` issues a
+lookup every 195 cycles with the cache at 60 cycles and fails if one has to
+wait. Each test ends by comparing the DRAM image with the model.

@@ -1,0 +1,1 @@
+rtl/index/cbg_index.sv
