@@ -21,10 +21,12 @@ asynchronous reset, ``rst_n``, released synchronously to ``clk`` by the
 integrator. Every port is synchronous to ``clk``.
 
 While ``rst_n`` is low, every ready and valid output of the block is low, so no
-port accepts or offers a transfer. In the first cycle after ``rst_n`` rises,
-the AXI4-Lite slaves accept accesses. The metadata cache then sweeps its tags,
-and I/O commands are fetched only after firmware has enabled the controller,
-which it can do only after the sweep (the idle flag is low during it).
+port accepts or offers a transfer. A transfer offered in the first cycle after
+``rst_n`` rises is accepted at the latest in the second cycle, because each
+port opens at the first clock edge after reset. The metadata cache then sweeps
+its tags, and I/O commands are fetched only after firmware has enabled the
+controller, which it can do only after the sweep (the idle flag is low during
+it).
 
 Reset clears all control state of the block. It does not reset the block's
 neighbours, so the integrator must reset the host DMA port, the DRAM controller
@@ -256,8 +258,11 @@ Queues
 ~~~~~~
 
 Firmware creates every queue, the admin pair included, by writing four words
-of the queue's table entry. The entry takes effect when word 3 is written, and
-enabling a queue resets its pointers (CQ phase starts at 1).
+of the queue's table entry in order, without interleaving the words of two
+entries. The entry takes effect when word 3 is written, and enabling a queue
+resets its pointers (CQ phase starts at 1). A write of word 3 alone applies
+the words 0 to 2 last written for the same entry, so firmware can stop or
+restart an SQ by rewriting word 3.
 
 .. list-table::
    :header-rows: 1
@@ -560,8 +565,9 @@ Firmware procedures
 Start-up
 ~~~~~~~~
 
-After reset firmware writes the global, namespace and domain tables, fills the
-block table and free ring in DRAM, loads the ring head and tail, creates the
+After reset firmware writes the global, namespace and domain tables, clears
+the whole index region (buckets and the 64 overflow lines) on a first start,
+fills the block table and free ring in DRAM, loads the ring head and tail, creates the
 admin queue pair from AQA, ASQ and ACQ (which it reads through the management
 port) and sets the global enable when the host sets CC.EN. It then sets
 CSTS.RDY.
