@@ -23,13 +23,16 @@ LINT_WAIVERS := rtl/common/lint_waivers.vlt
 
 VERILATOR ?= verilator
 VERILATOR_JOBS ?= 2
+VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	-LDFLAGS -lcrypto
+VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 SLANG ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
 SLANG_LINT := $(SLANG) -Wextra -Werror -q
 
 # Testbenches: every folder dv/unit/NAME and dv/top, top module tb_NAME
 TESTBENCHES := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/ dv/top/)))
-SIMULATORS := verilator poppy
+SIMULATORS := verilator sim
 KNOWN_FAILURES := dv/known_failures.txt
 
 tb_dir = $(if $(filter top,$(1)),dv/top,dv/unit/$(1))
@@ -56,7 +59,7 @@ elab: $(foreach config,$(CONFIGS),elab-$(config))
 
 $(foreach config,$(CONFIGS),elab-$(config)): elab-%:
 	@test -f $($*_FILES) || { echo "elab: $($*_FILES) is missing" >&2; exit 1; }
-	$(call gatesyn_elab,$($*_FILES),$($*_TOP),$(MACRO_MODELS))
+	$(call elab_run,$($*_FILES),$($*_TOP),$(MACRO_MODELS))
 
 # Tests. Each suite builds one testbench for one simulator and runs every line
 # of its tests.txt, writing one result line per test.
@@ -72,8 +75,8 @@ define run_suite
 	  fi; \
 	done; \
 	if [ $$sim = verilator ]; then \
-	  $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	    -f $$dir/files.f --top-module tb_$$tb -LDFLAGS -lcrypto \
+	  $(VERILATOR) $(VERILATOR_TEST_FLAGS) \
+	    -f $$dir/files.f --top-module tb_$$tb \
 	    -j $(VERILATOR_JOBS) -Mdir $$out/obj -o tb_$$tb > $$out/build.log 2>&1 || built=0; \
 	fi; \
 	while read -r test seed args; do \
@@ -83,9 +86,9 @@ define run_suite
 	    echo "build failed, see $$out/build.log" > $$log; rc=1; \
 	  elif [ $$sim = verilator ]; then \
 	    timeout $(TEST_TIMEOUT) $$out/obj/tb_$$tb +test=$$test +seed=$$seed \
-	      +verilator+seed+$$seed +verilator+rand+reset+2 $$args > $$log 2>&1 < /dev/null; rc=$$?; \
+	      +verilator+seed+$$seed $(VERILATOR_RUN_FLAGS) $$args > $$log 2>&1 < /dev/null; rc=$$?; \
 	  else \
-	    timeout $(TEST_TIMEOUT) $(call poppy_run,$$dir/files.f,tb_$$tb,$$seed,+test=$$test +seed=$$seed $$args) \
+	    timeout $(TEST_TIMEOUT) $(call sim_run,$$dir/files.f,tb_$$tb,$$seed,+test=$$test +seed=$$seed $$args) \
 	      > $$log 2>&1 < /dev/null; rc=$$?; \
 	  fi; \
 	  if [ $$rc = 0 ] && grep -qx 'TEST PASSED' $$log; then status=PASS; else status=FAIL; fi; \
@@ -131,8 +134,25 @@ model:
 	@echo "model: model/model.mk is missing" >&2; exit 1
 endif
 
+include dv/mutants/mutants.mk
+
+# Synthesis: the full configuration as a whole, and every unit in the layout
+# configuration. Measures cells, area and the clock estimate.
+SYNTH_UNITS := $(filter-out common,$(patsubst rtl/%/,%,$(wildcard rtl/*/)))
+SYNTH_TARGETS := synth-full $(addprefix synth-,$(SYNTH_UNITS))
+.PHONY: $(SYNTH_TARGETS)
+synth:
+	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j4) $(SYNTH_TARGETS) || true
+	@cat $(foreach target,$(SYNTH_TARGETS),$(BUILD)/syn/$(target:synth-%=%)/summary.txt) > $(BUILD)/syn/summary.txt
+	@! grep -v -q 'layout_estimate=met.* loops=0 latch_warnings=0' $(BUILD)/syn/summary.txt || \
+	  { echo "make synth: a top failed, missed the clock or holds a loop or latch, see $(BUILD)/syn/summary.txt" >&2; exit 1; }
+synth-full:
+	@$(call synth_run,cbg_top,$(BUILD)/syn/full,,rtl/cbg_full.f)
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	@$(call synth_run,cbg_$*,$(BUILD)/syn/$*,Cfg=cbg_pkg::CbgCfgLayout,rtl/cbg_pkg.sv rtl/common/common.f rtl/$*/$*.f)
+
 # Steps that are not set up yet fail rather than pass
-coverage formal mutants synth pnr:
+coverage formal pnr:
 	@echo "make $@: this step is not set up yet" >&2; exit 1
 
 clean:

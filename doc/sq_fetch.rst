@@ -321,7 +321,7 @@ reset         reset in mid-traffic, then a doorbell and a table write in the
 
 The testbench builds with the RAM macro models (``CBG_RAM_MACROS``), so the
 RAMs are tiled as in synthesis. Every line of ``tests.txt`` (24 runs) passes
-in Verilator and in Poppy. In Poppy, ``random`` and ``slots`` also pass from a
+in Verilator and in the simulator. In the simulator, ``random`` and ``slots`` also pass from a
 random initial state of the unit. Verilator's line coverage over the 24 runs
 reaches every line of the unit but one, the weighted-mode fallback taken
 when the high class still has no credit after a refill. The measured shares
