@@ -4,11 +4,13 @@
 # DPI-C code finds libcrypto through -sv_lib.
 POPPY ?= poppy
 LIBCRYPTO ?= $(basename $(shell $(CC) -print-file-name=libcrypto.so))
-poppy_run = $(POPPY) sim -f $(1) -sv_lib $(LIBCRYPTO) --top $(2) --seed $(3) $(4)
+sim_run = $(POPPY) sim -f $(1) -sv_lib $(LIBCRYPTO) --cache $(BUILD)/sim-cache/$(2) --top $(2) --seed $(3) $(4)
 
 # Elaboration check of a whole configuration: refuses latches, combinational
 # loops, and undriven or multiply driven nets. Macro models are trusted input.
 # Arguments: file list, top, macro model files.
 GATESYN ?= gatesyn
-gatesyn_elab = $(GATESYN) lint --top $(2) --rules chip --no-latches --check-all \
+elab_run = $(GATESYN) lint --top $(2) --rules chip --no-latches --check-all \
 	$(foreach model,$(3),--ours $(model)) -f $(1)
+
+include tools/synth.mk
