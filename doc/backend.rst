@@ -1,0 +1,97 @@
+Flash back end
+==============
+
+cbg_backend turns the sequencer's back-end requests into flash commands and
+moves the data between chunk buffers and the flash streams. Every accepted
+request takes a context, and the context number is the request's flash tag,
+so a tag is free again only once the request has been answered. There are
+Cfg.NumTags contexts, one for every task, so ``req_ready`` only drops if the
+sequencer had more requests out than it has tasks.
+
+==========  ==============  ===========================================================
+Request     Flash command   Data
+==========  ==============  ===========================================================
+BeWrite     write           64 buffer lines read over cb_out and sent on flash_wr
+BeRead      read            beats of the sectors in ``sectors`` written over cb_in
+BeVerify    read            every beat compared with the buffer line read over cb_cmp
+BeFlush     flush           none
+BeZeroFill  none            zero lines written over cb_in into the sectors in ``sectors``
+==========  ==============  ===========================================================
+
+Scheduling
+----------
+
+A request with a flash command waits in a linked-list queue of its namespace.
+A deficit round robin picks the next command, first among domains and then
+among the namespaces of that domain, with a cost of one per command. A domain
+is served ``dom_cfg.backend_weight`` commands in a row and a namespace
+``ns_cfg.backend_weight`` commands in a row (weight 0 counts as 1). A domain
+takes part only while it has fewer than ``dom_cfg.backend_credits`` commands
+out (0 for no limit). A command holds its credit from its first issue to its
+final completion, retries included, so a domain out of credits only stops its
+own queues. Retries go out ahead of new commands.
+
+For example, with domain 0 at weight 3 and domain 1 at weight 1, both with
+work queued, the commands go out as 0, 0, 0, 1, 0, 0, 0, 1 and so on.
+
+Data paths
+----------
+
+Write data follows the order in which flash accepted the write commands. The
+streamer reads the buffer one line per cycle and keeps reads in flight only
+while its eight-beat output queue has room for their responses, which come
+exactly three cycles after acceptance. With no back-pressure the stream runs at
+one beat per cycle, also from one command into the next.
+
+Read beats come in through a skid buffer, so ``flash_rd_ready`` is a register.
+A beat is written into the buffer (read) or sent to the compare (verify), one
+per cycle. The beats of one command must be contiguous, and a beat whose tag
+has no read or verify command out fires an assertion. Zero fills use the
+buffer write port in the cycles that read beats leave free.
+
+Completions
+-----------
+
+A completion is handled once every read beat of its command has been written
+or compared. A media error sends the same command out again, with its data
+again for a write, up to three attempts in all.
+
+==========================  ==========  ==============================
+Outcome                     Response    Stats pulses
+==========================  ==========  ==============================
+success                     BeOk        none
+verify with a difference    BeMismatch  verify_mismatch
+media error, retried        none yet    media_retry
+third media error           BeMediaErr  media_error
+third media error, verify   BeMismatch  media_error, verify_mismatch
+==========================  ==========  ==============================
+
+A zero fill is answered with BeOk once its last line write was accepted.
+Responses come in completion order, not request order. ``idle`` is asserted
+when no context is in use and the data paths are empty.
+
+Verification
+------------
+
+The testbench (dv/unit/backend) drives random requests from a sequencer model
+against a flash model (variable latency, out-of-order completions, media errors
+on the first 1, 2 or 3 attempts of a command, corrupted read data for
+verifies, flushes that wait for earlier writes) and a chunk buffer model with
+the fixed read latency. Expected results, block contents and buffer contents
+come from the models. Each test also checks the stats pulses against the
+injected errors and that no flash command is left at the end.
+
+===============  ==============================================================
+Test             What it adds
+===============  ==============================================================
+random           all five request kinds, back-pressure everywhere
+media_errors     40% of commands with injected media errors, corrupted verifies
+credits          random credits and weights, checked at every flash command
+weights          two domains at weights 3 and 1, share of the picks checked
+write_rate       back-to-back writes with no back-pressure
+read_rate        reads, verifies and zero fills with no back-pressure
+===============  ==============================================================
+
+The write stream measured 3,072 beats in 3,072 cycles over 48 writes, and
+read beats were never held off while the buffer port was free. The weights
+test gave 288 and 95 picks (3.03 to 1) while both domains had work queued.

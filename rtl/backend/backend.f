@@ -1,0 +1,3 @@
+rtl/backend/cbg_backend_write.sv
+rtl/backend/cbg_backend_read.sv
+rtl/backend/cbg_backend.sv

@@ -1,0 +1,2 @@
+rtl/meta_cache/cbg_meta_cache_wb.sv
+rtl/meta_cache/cbg_meta_cache.sv
