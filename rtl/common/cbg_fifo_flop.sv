@@ -20,7 +20,9 @@ module cbg_fifo_flop #(
   localparam logic [PointerWidth-1:0] LastEntry = PointerWidth'(Depth - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
 
-  payload_t                    entries    [Depth];
+  // Packed, so that synthesis keeps the entries as flops instead of reading
+  // them as a memory, which it refuses above 4,096 bits
+  payload_t [       Depth-1:0] entries;
   logic     [PointerWidth-1:0] write_ptr;
   logic     [PointerWidth-1:0] read_ptr;
   logic     [  CountWidth-1:0] count_q;

@@ -332,24 +332,25 @@ module cbg_index
   // Overflow store
   // ---------------------------------------------------------------------------
 
-  logic           overflow_valid      [OverflowSlots];
-  dom_t           overflow_domain     [OverflowSlots];
-  block_t         overflow_block      [OverflowSlots];
-  digest_t        overflow_digest     [OverflowSlots];
+  // Packed arrays keep the store in flops, which every entry's compare needs
+  logic           [OverflowSlots-1:0] overflow_valid;
+  dom_t           [OverflowSlots-1:0] overflow_domain;
+  block_t         [OverflowSlots-1:0] overflow_block;
+  digest_t        [OverflowSlots-1:0] overflow_digest;
 
-  logic           overflow_we;
-  overflow_id_t   overflow_index;
-  entry_t         overflow_entry;
-  overflow_mask_t overflow_hits;
-  overflow_mask_t overflow_free;
-  logic           overflow_hit;
-  overflow_id_t   overflow_hit_index;
-  logic           overflow_has_free;
-  overflow_id_t   overflow_free_index;
-  logic           store_we;
-  overflow_id_t   store_index;
-  entry_t         store_entry;
-  logic           reload_we;
+  logic                               overflow_we;
+  overflow_id_t                       overflow_index;
+  entry_t                             overflow_entry;
+  overflow_mask_t                     overflow_hits;
+  overflow_mask_t                     overflow_free;
+  logic                               overflow_hit;
+  overflow_id_t                       overflow_hit_index;
+  logic                               overflow_has_free;
+  overflow_id_t                       overflow_free_index;
+  logic                               store_we;
+  overflow_id_t                       store_index;
+  entry_t                             store_entry;
+  logic                               reload_we;
 
   // The reload and the decide stage never write in the same cycle
   assign store_we = overflow_we || reload_we;
