@@ -119,6 +119,7 @@ package cbg_pkg;
   localparam status_t StsInvalidOpcode = {3'd0, 8'h01};
   localparam status_t StsInvalidField = {3'd0, 8'h02};
   localparam status_t StsDataTransferError = {3'd0, 8'h04};
+  localparam status_t StsInternalError = {3'd0, 8'h06};
   localparam status_t StsInvalidNamespace = {3'd0, 8'h0B};
   localparam status_t StsInvalidPrpOffset = {3'd0, 8'h13};
   localparam status_t StsLbaOutOfRange = {3'd0, 8'h80};
