@@ -365,14 +365,25 @@ module cbg_backend
   logic       [$clog2(RspDepth+1)-1:0] rsp_count;
   be_result_e                          final_result;
 
+  // Completions are taken from the first clock edge after reset
+  logic                                cpl_open;
+  logic                                cpl_fifo_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cpl_open <= 1'b0;
+    else cpl_open <= 1'b1;
+  end
+
+  assign flash_cpl_ready = cpl_open && cpl_fifo_ready;
+
   cbg_fifo #(
       .payload_t(flash_cpl_t),
       .Depth(CplDepth)
   ) u_completions (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(flash_cpl_valid),
-      .in_ready(flash_cpl_ready),
+      .in_valid(flash_cpl_valid && cpl_open),
+      .in_ready(cpl_fifo_ready),
       .in_data(flash_cpl),
       .out_valid(completion_valid),
       .out_ready(completion_pop),

@@ -85,14 +85,25 @@ module cbg_backend_read #(
   logic                                 zero_step;
   logic                                 zero_holding;
 
+  // Read data is taken from the first clock edge after reset
+  logic                                 rd_open;
+  logic                                 input_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_open <= 1'b0;
+    else rd_open <= 1'b1;
+  end
+
+  assign flash_rd_ready = rd_open && input_ready;
+
   // Input register keeps flash_rd_ready off the buffer port's ready
   cbg_skid #(
       .payload_t(fdata_t)
   ) u_input (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(flash_rd_valid),
-      .in_ready(flash_rd_ready),
+      .in_valid(flash_rd_valid && rd_open),
+      .in_ready(input_ready),
       .in_data(flash_rd),
       .out_valid(head_valid),
       .out_ready(head_ready),

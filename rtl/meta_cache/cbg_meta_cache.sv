@@ -498,7 +498,15 @@ module cbg_meta_cache
   // Fill data, one half line per beat
   assign r_mshr = dram_r.id[MshrW-1:0];
   assign r_fire = dram_r_valid && dram_r_ready;
-  assign dram_r_ready = 1'b1;
+  // DRAM responses are taken from the first clock edge after reset
+  logic dram_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dram_open <= 1'b0;
+    else dram_open <= 1'b1;
+  end
+
+  assign dram_r_ready = dram_open;
 
   cbg_ram_1r1w #(
       .Depth(NumMshrs),

@@ -90,10 +90,18 @@ module cbg_meta_cache_wb #(
     end
   end
 
-  assign busy = slot_busy;
+  assign busy   = slot_busy;
   assign b_slot = b.id[SlotW-1:0];
   assign b_fire = b_valid && b_ready;
-  assign b_ready = 1'b1;
+  // Write responses are taken from the first clock edge after reset
+  logic b_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_open <= 1'b0;
+    else b_open <= 1'b1;
+  end
+
+  assign b_ready = b_open;
 
   // Slot state
   // A slot remembers which older slots hold the same line, because DRAM may
