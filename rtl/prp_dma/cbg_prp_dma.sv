@@ -1,0 +1,422 @@
+// Command and data path between NVMe commands and chunk buffers. Commands
+// are split into chunk tasks per namespace, each task keeps a record of where
+// its data sits in the command's transfer, and the DMA requests of the
+// sequencer turn that record into host page pieces that the read and write
+// engines move. Admin data moves share the same engines.
+module cbg_prp_dma
+  import cbg_pkg::*;
+#(
+    parameter cbg_cfg_t Cfg = CbgCfgFull,
+    parameter type cmd_t = cbg_pkg::cmd_t,
+    parameter type cmd_split_t = cbg_pkg::cmd_split_t,
+    parameter type task_new_t = cbg_pkg::task_new_t,
+    parameter type dma_req_t = cbg_pkg::dma_req_t,
+    parameter type dma_rsp_t = cbg_pkg::dma_rsp_t,
+    parameter type haxi_ar_t = cbg_pkg::haxi_ar_t,
+    parameter type haxi_r_t = cbg_pkg::haxi_r_t,
+    parameter type haxi_aw_t = cbg_pkg::haxi_aw_t,
+    parameter type haxi_w_t = cbg_pkg::haxi_w_t,
+    parameter type haxi_b_t = cbg_pkg::haxi_b_t,
+    parameter type cb_rd_req_t = cbg_pkg::cb_rd_req_t,
+    parameter type cb_rd_rsp_t = cbg_pkg::cb_rd_rsp_t,
+    parameter type cb_wr_req_t = cbg_pkg::cb_wr_req_t,
+    parameter type admin_dma_req_t = cbg_pkg::admin_dma_req_t,
+    parameter type admin_dma_rsp_t = cbg_pkg::admin_dma_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+    // Kept for a uniform unit interface, nothing in it is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input glb_cfg_t glb_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic cmd_valid,
+    output logic cmd_ready,
+    input cmd_t cmd,
+    output logic [Cfg.NumNs-1:0] cmd_ns_ready,
+    output logic cmd_split_valid,
+    input logic cmd_split_ready,
+    output cmd_split_t cmd_split,
+    input logic [Cfg.NumNs-1:0] tag_ns_ok,
+    output logic tag_alloc_valid,
+    output ns_t tag_alloc_ns,
+    input logic tag_alloc_ready,
+    input tag_t tag_alloc_tag,
+    input logic [Cfg.NumNs-1:0] buf_ns_ok,
+    output logic buf_alloc_valid,
+    output ns_t buf_alloc_ns,
+    input logic buf_alloc_ready,
+    input buf_id_t buf_alloc_id,
+    output logic task_new_valid,
+    input logic task_new_ready,
+    output task_new_t task_new,
+    input logic dma_req_valid,
+    output logic dma_req_ready,
+    input dma_req_t dma_req,
+    output logic dma_rsp_valid,
+    input logic dma_rsp_ready,
+    output dma_rsp_t dma_rsp,
+    output logic host_ar_valid,
+    input logic host_ar_ready,
+    output haxi_ar_t host_ar,
+    input logic host_r_valid,
+    output logic host_r_ready,
+    input haxi_r_t host_r,
+    output logic host_aw_valid,
+    input logic host_aw_ready,
+    output haxi_aw_t host_aw,
+    output logic host_w_valid,
+    input logic host_w_ready,
+    output haxi_w_t host_w,
+    input logic host_b_valid,
+    output logic host_b_ready,
+    input haxi_b_t host_b,
+    output logic cb_wr_valid,
+    input logic cb_wr_ready,
+    output cb_wr_req_t cb_wr,
+    output logic cb_rd_valid,
+    input logic cb_rd_ready,
+    output cb_rd_req_t cb_rd,
+    input logic cb_rd_rsp_valid,
+    input cb_rd_rsp_t cb_rd_rsp,
+    input logic admin_dma_valid,
+    output logic admin_dma_ready,
+    input admin_dma_req_t admin_dma_req,
+    output logic admin_dma_rsp_valid,
+    output admin_dma_rsp_t admin_dma_rsp,
+    output logic dma_idle
+);
+
+  localparam int unsigned RecordWidth = 192;
+  localparam int unsigned ListReads = 8;
+  localparam logic [HostIdW-2:0] ListFirstId = 7'(Cfg.HostReads);
+  localparam logic [HostIdW-2:0] RangeReadId = '1;
+  localparam int unsigned Sources = 3;
+
+  typedef struct packed {
+    logic        admin;
+    tag_t        tag;
+    buf_id_t     buf_id;
+    logic        zero;
+    line_idx_t   first_line;
+    host_addr_t  addr0;
+    logic [12:0] len0;
+    host_addr_t  addr1;
+    logic [12:0] len1;
+  } desc_t;
+
+  typedef struct packed {
+    logic    admin;
+    tag_t    tag;
+    status_t status;
+  } done_t;
+
+  logic                       record_valid;
+  tag_t                       record_tag;
+  logic     [RecordWidth-1:0] record;
+  logic                       split_idle;
+  logic                       resolve_idle;
+  logic                       read_idle;
+  logic                       write_idle;
+
+  // Read address sources: task reads, list entries, range lists
+  logic     [    Sources-1:0] ar_req;
+  logic     [    Sources-1:0] ar_gnt;
+  logic                       ar_gnt_valid;
+  logic     [            1:0] ar_gnt_index;
+  haxi_ar_t                   ar_source         [Sources];
+  logic                       range_ar_valid;
+  haxi_ar_t                   range_ar;
+  logic                       list_ar_valid;
+  haxi_ar_t                   list_ar;
+  logic                       data_ar_valid;
+  haxi_ar_t                   data_ar;
+  logic                       data_r_ready;
+  logic                       to_data;
+  logic                       to_range;
+
+  logic                       read_desc_valid;
+  logic                       read_desc_ready;
+  desc_t                      read_desc;
+  logic                       write_desc_valid;
+  logic                       write_desc_ready;
+  desc_t                      write_desc;
+
+  // Completions: resolver errors, reads, writes
+  logic     [    Sources-1:0] done_req;
+  logic     [    Sources-1:0] done_gnt;
+  logic                       done_gnt_valid;
+  logic     [            1:0] done_gnt_index;
+  done_t                      done_source       [Sources];
+  logic                       done_accept;
+  logic                       rsp_fifo_ready;
+  dma_rsp_t                   rsp_fifo_in;
+  logic     [            1:0] rsp_count;
+  logic                       admin_busy;
+  logic                       admin_take;
+  logic                       admin_ready_raw;
+  logic                       running;
+  logic                       r_valid;
+  logic                       resolve_req_ready;
+  logic                       write_b_ready;
+
+  // Inputs are ignored and readies held low until the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  assign r_valid = host_r_valid && running;
+
+  // Task creation
+  cbg_prp_split #(
+      .Cfg        (Cfg),
+      .cmd_t      (cmd_t),
+      .cmd_split_t(cmd_split_t),
+      .task_new_t (task_new_t),
+      .haxi_ar_t  (haxi_ar_t),
+      .haxi_r_t   (haxi_r_t),
+      .RecordWidth(RecordWidth),
+      .RangeReadId(RangeReadId)
+  ) u_split (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .cmd            (cmd),
+      .cmd_ns_ready   (cmd_ns_ready),
+      .cmd_split_valid(cmd_split_valid),
+      .cmd_split_ready(cmd_split_ready),
+      .cmd_split      (cmd_split),
+      .tag_ns_ok      (tag_ns_ok),
+      .tag_alloc_valid(tag_alloc_valid),
+      .tag_alloc_ns   (tag_alloc_ns),
+      .tag_alloc_ready(tag_alloc_ready),
+      .tag_alloc_tag  (tag_alloc_tag),
+      .buf_ns_ok      (buf_ns_ok),
+      .buf_alloc_valid(buf_alloc_valid),
+      .buf_alloc_ns   (buf_alloc_ns),
+      .buf_alloc_ready(buf_alloc_ready),
+      .buf_alloc_id   (buf_alloc_id),
+      .task_new_valid (task_new_valid),
+      .task_new_ready (task_new_ready),
+      .task_new       (task_new),
+      .record_valid   (record_valid),
+      .record_tag     (record_tag),
+      .record         (record),
+      .range_ar_valid (range_ar_valid),
+      .range_ar_ready (ar_gnt[2] && host_ar_ready),
+      .range_ar       (range_ar),
+      .range_r_valid  (r_valid && to_range),
+      .range_r        (host_r),
+      .idle           (split_idle)
+  );
+
+  // Host pieces of each DMA request
+  assign admin_take = admin_dma_valid && admin_dma_ready;
+
+  cbg_prp_resolve #(
+      .Cfg            (Cfg),
+      .dma_req_t      (dma_req_t),
+      .haxi_ar_t      (haxi_ar_t),
+      .haxi_r_t       (haxi_r_t),
+      .admin_dma_req_t(admin_dma_req_t),
+      .desc_t         (desc_t),
+      .done_t         (done_t),
+      .RecordWidth    (RecordWidth),
+      .Pending        (ListReads),
+      .FirstId        (ListFirstId)
+  ) u_resolve (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .record_valid (record_valid),
+      .record_tag   (record_tag),
+      .record       (record),
+      .dma_req_valid(dma_req_valid && running),
+      .dma_req_ready(resolve_req_ready),
+      .dma_req      (dma_req),
+      .admin_valid  (admin_dma_valid && !admin_busy && running),
+      .admin_ready  (admin_ready_raw),
+      .admin_req    (admin_dma_req),
+      .list_ar_valid(list_ar_valid),
+      .list_ar_ready(ar_gnt[1] && host_ar_ready),
+      .list_ar      (list_ar),
+      .list_r_valid (r_valid && !to_data && !to_range),
+      .list_r       (host_r),
+      .read_valid   (read_desc_valid),
+      .read_ready   (read_desc_ready),
+      .read_desc    (read_desc),
+      .write_valid  (write_desc_valid),
+      .write_ready  (write_desc_ready),
+      .write_desc   (write_desc),
+      .error_valid  (done_req[0]),
+      .error_ready  (done_gnt[0] && done_accept),
+      .error_done   (done_source[0]),
+      .idle         (resolve_idle)
+  );
+
+  assign admin_dma_ready = admin_ready_raw && !admin_busy && running;
+  assign dma_req_ready   = resolve_req_ready && running;
+
+  // Host to buffer
+  cbg_prp_host_read #(
+      .desc_t     (desc_t),
+      .done_t     (done_t),
+      .haxi_ar_t  (haxi_ar_t),
+      .haxi_r_t   (haxi_r_t),
+      .cb_wr_req_t(cb_wr_req_t),
+      .Ids        (Cfg.HostReads)
+  ) u_read (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .desc_valid (read_desc_valid),
+      .desc_ready (read_desc_ready),
+      .desc       (read_desc),
+      .ar_valid   (data_ar_valid),
+      .ar_ready   (ar_gnt[0] && host_ar_ready),
+      .ar         (data_ar),
+      .r_valid    (r_valid && to_data),
+      .r_ready    (data_r_ready),
+      .r          (host_r),
+      .cb_wr_valid(cb_wr_valid),
+      .cb_wr_ready(cb_wr_ready),
+      .cb_wr      (cb_wr),
+      .done_valid (done_req[1]),
+      .done_ready (done_gnt[1] && done_accept),
+      .done       (done_source[1]),
+      .idle       (read_idle)
+  );
+
+  // Buffer to host
+  cbg_prp_host_write #(
+      .desc_t     (desc_t),
+      .done_t     (done_t),
+      .haxi_aw_t  (haxi_aw_t),
+      .haxi_w_t   (haxi_w_t),
+      .haxi_b_t   (haxi_b_t),
+      .cb_rd_req_t(cb_rd_req_t),
+      .cb_rd_rsp_t(cb_rd_rsp_t)
+  ) u_write (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .desc_valid     (write_desc_valid),
+      .desc_ready     (write_desc_ready),
+      .desc           (write_desc),
+      .aw_valid       (host_aw_valid),
+      .aw_ready       (host_aw_ready),
+      .aw             (host_aw),
+      .w_valid        (host_w_valid),
+      .w_ready        (host_w_ready),
+      .w              (host_w),
+      .b_valid        (host_b_valid && running),
+      .b_ready        (write_b_ready),
+      .b              (host_b),
+      .cb_rd_valid    (cb_rd_valid),
+      .cb_rd_ready    (cb_rd_ready),
+      .cb_rd          (cb_rd),
+      .cb_rd_rsp_valid(cb_rd_rsp_valid),
+      .cb_rd_rsp      (cb_rd_rsp),
+      .done_valid     (done_req[2]),
+      .done_ready     (done_gnt[2] && done_accept),
+      .done           (done_source[2]),
+      .idle           (write_idle)
+  );
+
+  // Read address arbitration
+  assign ar_req = {range_ar_valid, list_ar_valid, data_ar_valid};
+  assign ar_source[0] = data_ar;
+  assign ar_source[1] = list_ar;
+  assign ar_source[2] = range_ar;
+
+  cbg_rr_arb #(
+      .Requesters(Sources)
+  ) u_ar_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (ar_req),
+      .hold     (1'b0),
+      .accept   (host_ar_ready),
+      .gnt_valid(ar_gnt_valid),
+      .gnt      (ar_gnt),
+      .gnt_index(ar_gnt_index)
+  );
+
+  assign host_ar_valid = ar_gnt_valid;
+  assign host_ar = ar_source[ar_gnt_index];
+
+  // Read data steering by ID
+  assign to_data = !host_r.id[HostIdW-2];
+  assign to_range = host_r.id[HostIdW-2:0] == RangeReadId;
+  assign host_r_ready = running && (to_data ? data_r_ready : 1'b1);
+  assign host_b_ready = running && write_b_ready;
+
+  // Completions
+  cbg_rr_arb #(
+      .Requesters(Sources)
+  ) u_done_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (done_req),
+      .hold     (1'b0),
+      .accept   (done_accept),
+      .gnt_valid(done_gnt_valid),
+      .gnt      (done_gnt),
+      .gnt_index(done_gnt_index)
+  );
+
+  assign done_accept = done_gnt_valid && (done_source[done_gnt_index].admin || rsp_fifo_ready);
+  assign rsp_fifo_in.tag = done_source[done_gnt_index].tag;
+  assign rsp_fifo_in.status = done_source[done_gnt_index].status;
+
+  cbg_fifo #(
+      .payload_t(dma_rsp_t),
+      .Depth    (2)
+  ) u_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (done_accept && !done_source[done_gnt_index].admin),
+      .in_ready (rsp_fifo_ready),
+      .in_data  (rsp_fifo_in),
+      .out_valid(dma_rsp_valid),
+      .out_ready(dma_rsp_ready),
+      .out_data (dma_rsp),
+      .count    (rsp_count)
+  );
+
+  // Admin moves, one at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_busy          <= 1'b0;
+      admin_dma_rsp_valid <= 1'b0;
+      admin_dma_rsp       <= '0;
+    end else begin
+      admin_dma_rsp_valid <= done_accept && done_source[done_gnt_index].admin;
+      if (done_accept && done_source[done_gnt_index].admin) begin
+        admin_dma_rsp.status <= done_source[done_gnt_index].status;
+        admin_busy           <= 1'b0;
+      end
+      if (admin_take) admin_busy <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dma_idle <= 1'b0;
+    else
+      dma_idle <= split_idle && resolve_idle && read_idle && write_idle && rsp_count == '0 &&
+        !admin_busy && !cmd_valid;
+  end
+
+`ifndef SYNTHESIS
+  // Host channels
+  assert property (@(posedge clk) disable iff (!rst_n) host_ar_valid && !host_ar_ready |=> host_ar_valid && $stable(
+      host_ar
+  ))
+  else $error("read address changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n) host_r_valid && !to_data |-> host_r_ready)
+  else $error("list read data stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) dma_req_valid && !dma_req_ready |=> dma_req_valid)
+  else $error("DMA request dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) admin_dma_valid |-> 32'(admin_dma_req.length) <= 4096)
+  else $error("admin DMA longer than a page");
+`endif
+
+endmodule
