@@ -31,11 +31,12 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
 SLANG_LINT := $(SLANG) -Wextra -Werror -q
 
 # Testbenches: every folder dv/unit/NAME and dv/top, top module tb_NAME
-TESTBENCHES := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/ dv/top/)))
+TESTBENCH_DIRS := $(patsubst %/,%,$(wildcard dv/unit/*/ dv/top/ dv/tests/*/))
+TESTBENCHES := $(notdir $(TESTBENCH_DIRS))
 SIMULATORS := verilator sim
 KNOWN_FAILURES := dv/known_failures.txt
 
-tb_dir = $(if $(filter top,$(1)),dv/top,dv/unit/$(1))
+tb_dir = $(filter %/$(1),$(TESTBENCH_DIRS))
 
 .PHONY: help lint elab test coverage formal mutants synth pnr clean \
 	$(foreach config,$(CONFIGS),lint-$(config) elab-$(config)) \
@@ -61,67 +62,69 @@ $(foreach config,$(CONFIGS),elab-$(config)): elab-%:
 	@test -f $($*_FILES) || { echo "elab: $($*_FILES) is missing" >&2; exit 1; }
 	$(call elab_run,$($*_FILES),$($*_TOP),$(MACRO_MODELS))
 
-# Tests. Each suite builds one testbench for one simulator and runs every line
-# of its tests.txt, writing one result line per test.
-#   PASS, FAIL, KNOWN (a listed known failure that failed), FIXED (one that passed)
-define run_suite
-	set -u; \
-	sim=$(1); tb=$(2); dir=$(call tb_dir,$(2)); out=$(BUILD)/test/$$sim/$$tb; \
-	rm -rf $$out; mkdir -p $$out; results=$$out/results.txt; : > $$results; \
-	built=1; \
-	for need in files.f tests.txt; do \
-	  if [ ! -f $$dir/$$need ]; then \
-	    echo "FAIL $$sim $$tb no-$$need" | tee -a $$results; exit 0; \
-	  fi; \
-	done; \
-	if [ $$sim = verilator ]; then \
-	  $(VERILATOR) $(VERILATOR_TEST_FLAGS) \
-	    -f $$dir/files.f --top-module tb_$$tb \
-	    -j $(VERILATOR_JOBS) -Mdir $$out/obj -o tb_$$tb > $$out/build.log 2>&1 || built=0; \
-	fi; \
-	while read -r test seed args; do \
-	  case "$$test" in ''|\#*) continue;; esac; \
-	  log=$$out/$$test.$$seed.log; \
-	  if [ $$built = 0 ]; then \
-	    echo "build failed, see $$out/build.log" > $$log; rc=1; \
-	  elif [ $$sim = verilator ]; then \
-	    timeout $(TEST_TIMEOUT) $$out/obj/tb_$$tb +test=$$test +seed=$$seed \
-	      +verilator+seed+$$seed $(VERILATOR_RUN_FLAGS) $$args > $$log 2>&1 < /dev/null; rc=$$?; \
-	  else \
-	    timeout $(TEST_TIMEOUT) $(call sim_run,$$dir/files.f,tb_$$tb,$$seed,+test=$$test +seed=$$seed $$args) \
-	      > $$log 2>&1 < /dev/null; rc=$$?; \
-	  fi; \
-	  if [ $$rc = 0 ] && grep -qx 'TEST PASSED' $$log; then status=PASS; else status=FAIL; fi; \
-	  known=$$(awk -v tb=$$tb -v test=$$test -v sim=$$sim \
-	    '$$1 == tb && $$2 == test && ($$3 == sim || $$3 == "any") { print "yes"; exit }' \
-	    $(wildcard $(KNOWN_FAILURES)) /dev/null); \
-	  if [ -n "$$known" ]; then status=$$([ $$status = PASS ] && echo FIXED || echo KNOWN); fi; \
-	  echo "$$status $$sim $$tb $$test $$seed rc=$$rc" >> $$results; \
-	  echo "$$status $$sim $$tb $$test"; \
-	done < $$dir/tests.txt
-endef
+# Tests. Every line of a testbench's tests.txt is a make target of its own, so
+# that make -j spreads the runs of all testbenches over the cores. A result
+# file holds one line: PASS, FAIL, KNOWN (a listed known failure that failed)
+# or FIXED (one that passed), then simulator, testbench, test, seed and rc.
+test_lines = $(shell awk 'NF && $$1 !~ /^\#/ { n++; print n }' $(call tb_dir,$(1))/tests.txt 2>/dev/null)
+TEST_IDS := $(foreach sim,$(SIMULATORS),$(foreach tb,$(TESTBENCHES),\
+	$(foreach line,$(or $(call test_lines,$(tb)),0),$(sim)/$(tb)/$(line))))
+TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TEST_IDS)))
 
-$(foreach sim,$(SIMULATORS),$(foreach tb,$(TESTBENCHES),suite-$(sim)-$(tb))): suite-%:
-	@$(call run_suite,$(firstword $(subst -, ,$*)),$(patsubst $(firstword $(subst -, ,$*))-%,%,$*))
+# Build of one testbench; the stamp says ok or failed, so its tests still run
+# and report the failure
+$(BUILD)/test/%/build.stamp:
+	@set -u; sim=$(word 1,$(subst /, ,$*)); tb=$(word 2,$(subst /, ,$*)); \
+	dir=$(call tb_dir,$(word 2,$(subst /, ,$*))); out=$(@D); mkdir -p $$out; \
+	status=ok; \
+	for need in files.f tests.txt; do [ -f $$dir/$$need ] || status=failed; done; \
+	if [ $$status = ok ] && [ $$sim = verilator ]; then \
+	  $(VERILATOR) $(VERILATOR_TEST_FLAGS) -f $$dir/files.f --top-module tb_$$tb \
+	    -j $(VERILATOR_JOBS) -Mdir $$out/obj -o tb_$$tb > $$out/build.log 2>&1 || status=failed; \
+	fi; \
+	echo $$status > $@
+
+.SECONDEXPANSION:
+$(BUILD)/test/%.result: $$(dir $$@)build.stamp
+	@set -u; sim=$(word 1,$(subst /, ,$*)); tb=$(word 2,$(subst /, ,$*)); line=$(word 3,$(subst /, ,$*)); \
+	dir=$(call tb_dir,$(word 2,$(subst /, ,$*))); out=$(@D); \
+	read -r test seed args <<< "$$(awk -v n=$$line 'NF && $$1 !~ /^#/ { k++; if (k == n) print }' $$dir/tests.txt)"; \
+	test=$${test:-missing}; seed=$${seed:-0}; args=$${args:-}; \
+	log=$$out/$$test.$$seed.log; \
+	if [ "$$(cat $<)" != ok ]; then \
+	  echo "build failed, see $$out/build.log" > $$log; rc=1; \
+	elif [ $$sim = verilator ]; then \
+	  timeout $(TEST_TIMEOUT) $$out/obj/tb_$$tb +test=$$test +seed=$$seed \
+	    +verilator+seed+$$seed $(VERILATOR_RUN_FLAGS) $$args > $$log 2>&1 < /dev/null; rc=$$?; \
+	else \
+	  timeout $(TEST_TIMEOUT) $(call sim_run,$$dir/files.f,tb_$$tb,$$seed,+test=$$test +seed=$$seed $$args) \
+	    > $$log 2>&1 < /dev/null; rc=$$?; \
+	fi; \
+	if [ $$rc = 0 ] && grep -qx 'TEST PASSED' $$log; then status=PASS; else status=FAIL; fi; \
+	known=$$(awk -v tb=$$tb -v test=$$test -v sim=$$sim \
+	  '$$1 == tb && $$2 == test && ($$3 == sim || $$3 == "any") { print "yes"; exit }' \
+	  $(wildcard $(KNOWN_FAILURES)) /dev/null); \
+	if [ -n "$$known" ]; then status=$$([ $$status = PASS ] && echo FIXED || echo KNOWN); fi; \
+	echo "$$status $$sim $$tb $$test $$seed rc=$$rc" > $@; \
+	echo "$$status $$sim $$tb $$test $$seed"
+
+# One testbench in one simulator, for work on a unit
+define suite_rule
+suite-$(1)-$(2): $$(filter $(BUILD)/test/$(1)/$(2)/%,$(TEST_RESULTS))
+endef
+$(foreach sim,$(SIMULATORS),$(foreach tb,$(TESTBENCHES),$(eval $(call suite_rule,$(sim),$(tb)))))
 
 test:
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(TEST_JOBS)) $(foreach sim,$(SIMULATORS),$(foreach tb,$(TESTBENCHES),suite-$(sim)-$(tb))) \
-	  || true
-	@cat $(BUILD)/test/*/*/results.txt 2>/dev/null > $(BUILD)/test/results.txt || true
+	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(TEST_JOBS)) $(TEST_RESULTS) || true
+	@cat $(TEST_RESULTS) 2>/dev/null > $(BUILD)/test/results.txt || true
 	@awk '$$1 == "FAIL" { print "failed: " $$0 } \
 	  $$1 == "KNOWN" { print "known failure: " $$0 } \
 	  $$1 == "FIXED" { print "known failure now passes: " $$0 }' $(BUILD)/test/results.txt
 	@passed=$$(grep -c -E '^(PASS|FIXED) ' $(BUILD)/test/results.txt); \
 	failed=$$(grep -c '^FAIL ' $(BUILD)/test/results.txt); \
 	known=$$(grep -c '^KNOWN ' $(BUILD)/test/results.txt); \
-	expected=0; \
-	for tb in $(TESTBENCHES); do \
-	  list=dv/unit/$$tb/tests.txt; [ $$tb = top ] && list=dv/top/tests.txt; \
-	  if [ -f $$list ] && [ -f $$(dirname $$list)/files.f ]; then lines=$$(awk 'NF && $$1 !~ /^#/' $$list | wc -l); else lines=1; fi; \
-	  expected=$$((expected + lines * $(words $(SIMULATORS)))); \
-	done; \
-	missing=$$((expected - passed - failed - known)); \
+	missing=$$(($(words $(TEST_RESULTS)) - passed - failed - known)); \
 	if [ $$missing -gt 0 ]; then echo "$$missing tests did not report a result"; failed=$$((failed + missing)); fi; \
 	echo "$$known known failures"; \
 	echo "$$passed passed, $$failed failed"; \

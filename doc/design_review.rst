@@ -1,0 +1,184 @@
+Coburg-NVMe design review
+=========================
+
+The architecture was reviewed before any RTL was written, and again later
+with the second set of cases at the end of the table. Each finding below is a
+concrete case that broke the plan, with the change that fixed it and the run
+that shows the fix holds. A row whose test is not written yet says so, and the test plan lists
+what is still missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Two tasks with one key reach the digest or hazard table in consecutive
+       cycles. The second compares before the first's entry is written, so
+       one digest gets two blocks, or two partial writes to one chunk both
+       merge from the old block and one completed write is lost.
+     - high
+     - Every compare also matches the operations still in the table's
+       pipeline and links behind them.
+     - Top level: ``dup_hashed_at_once`` (one block for 16 concurrent
+       copies). The top-level test of adjacent 512-byte writes to one chunk
+       in flight together is not written; ``lba512_partial`` only writes one
+       command per chunk at a time.
+   * - 2
+     - One namespace fills its floor and the whole shared slot pool with
+       commands waiting for tokens or for a full CQ. Another namespace with
+       an empty floor cannot be fetched, and neither can the admin queue.
+     - high
+     - A per-namespace cap on the shared pool, an admin reserve, drop and
+       rewind of an SQE that finds no slot, and fetch gated by CQ space.
+     - Unit: ``sq_fetch`` test ``slots`` (floor, cap, admin reserve, drop
+       and rewind with back-off). Not written at the top level: a throttled
+       namespace beside a reader, and an admin
+       command under a full pool.
+   * - 3
+     - A flood of large writes holds every task tag, and tasks were created
+       in dispatch order, so a 4 KiB read waits about 6,000 cycles behind a
+       32-chunk command and the read-latency target fails.
+     - high
+     - Task tags get a per-namespace floor and a shared pool, and tasks are
+       created round robin over the namespaces that have resources.
+     - Unit: ``prp_dma`` test ``ns_round_robin`` (a namespace without
+       buffers holds up no other). Not written: the read-latency target test
+       with large and 4 KiB flood
+       writes.
+   * - 4
+     - In verify mode 64 writes of one content each hold the digest while
+       they pin, read the block and compare, so the last waits for 64 serial
+       flash reads.
+     - medium
+     - A hit releases the digest right after its pin and verifies outside
+       ownership. A mismatch drops the pin as an ordinary decrement.
+     - ``verify_duplicates`` and ``verify_corrupt``.
+   * - 5
+     - Twenty reads of one hot chunk wait for each other's flash reads,
+       because reads were chained behind older reads.
+     - medium
+     - A read's lookup waits only for older writes, Write Zeroes and
+       deallocates.
+     - Unit: ``inflight`` test ``reads_overlap``. Not written at the top
+       level: concurrent reads of one chunk checked for overlap.
+   * - 6
+     - A reset in mid-traffic drops dirty cache lines and leaves the block
+       table, maps and free ring torn in DRAM.
+     - medium
+     - None in hardware, because crash consistency of card DRAM is
+       firmware's. A planned reset follows stop, idle and clean, and firmware
+       restores the metadata after an unplanned one.
+     - ``reset_mid_traffic`` and ``planned_reset``.
+   * - 7
+     - The host clears CC.EN with 300 commands in flight. Firmware deletes
+       the queues, the host frees its pages and creates CQ 1 again, and an
+       old task writes into freed pages and posts a stale CQE into the new
+       CQ.
+     - high
+     - Firmware stops fetch globally or per SQ, in-flight commands run to
+       completion, and firmware waits for the per-SQ outstanding count or the
+       idle flag before it completes Delete SQ, clears CSTS.RDY or reports
+       shutdown.
+     - ``cc_disable_in_flight`` and ``delete_sq_in_flight``.
+   * - 8
+     - Holding duplicates to a running mean of unique latency only adds
+       delay, so the duplicate mean ends about 3% above the unique one. The
+       mean also mixes command sizes and starts at zero after reset.
+     - high
+     - Each chunk is held by the difference of the per-domain running means
+       of the digest-to-commit span, seeded by firmware, and unique chunks
+       are held instead when verify makes duplicates slower.
+     - Not written: the constant-time target test in trust and verify modes
+       with single- and multi-chunk writes.
+   * - 9
+     - Four namespaces weighted 8:4:2:1 flood unique writes. The queue forms
+       at the SHA dispatcher, which served domains only, so namespaces of one
+       domain were served first come, first served.
+     - high
+     - The SHA dispatcher and the back-end arbiter run deficit round robin
+       over domains and then over the namespaces of each domain.
+     - Unit: ``sha_farm`` tests ``drr_ns`` and ``drr_domain`` (8:4:2:1,
+       every share within 1%) and ``backend`` test ``weights``. Not written
+       at the top level: the fairness target test with the four namespaces in
+       one
+       domain and in four domains.
+   * - 10
+     - Sixteen domains cannot own disjoint ways of an 8-way cache, and an
+       index operation holding two buckets of one set would deadlock if
+       locked lines had to stay resident.
+     - medium
+     - Way masks may overlap and firmware groups domains. Locks are address
+       locks in their owning unit, and the cache never pins a line or waits
+       on a lock holder.
+     - Unit: ``meta_cache`` tests ``one_way`` and ``overlap``, ``map_ref``
+       test ``line_lock``, ``index`` test ``collide``. Not written at the top
+       level: the read-latency target test with
+       disjoint masks.
+   * - 11
+     - A planned reset clears the free ring's head and tail and the 64-entry
+       index overflow store, which exist only on chip. Every new write then
+       fails with Capacity Exceeded although blocks are free, or a ring
+       declared full hands out a mapped block, and content indexed only in
+       the overflow store is stored a second time.
+     - high
+     - Firmware reads the ring head and tail before the reset and loads them
+       again with the ring-load register. The overflow store is mirrored in
+       DRAM and reloaded by the index whenever the controller is enabled.
+     - Unit: ``index`` test ``reload`` and ``map_ref`` test ``ring``. Top
+       level: ``planned_reset`` restores the ring, but its index never
+       reaches the overflow store.
+   * - 12
+     - A tenant writes a fresh chunk to two LBAs at once. The second write
+       waits for the first's index update and then hits, with a span as long
+       as a unique write's. Enough such pairs pull the duplicate mean up to
+       the unique mean, the hold falls to zero, and the tenant can then probe
+       for another tenant's content by timing.
+     - high
+     - Duplicates that waited for a digest owner form a third class with its
+       own running mean, and each class is held by its difference from the
+       slowest class's mean. Specified, not built yet.
+     - Not written: the constant-time test with waited duplicates.
+   * - 13
+     - Two SQs share a CQ of eight entries. Each passes the CQ room check
+       against its own outstanding count, so 16 commands are fetched. The
+       host stops reading the CQ and clears CC.EN, the held commands keep
+       their slots, and the idle flag never rises.
+     - high
+     - Fetch reserves a CQ entry for every command, counted per CQ over all
+       of its SQs, and shortens the burst to the free room.
+     - Unit: ``sq_fetch`` test ``cq_reserve``. Top level:
+       ``cc_disable_in_flight``.
+   * - 14
+     - A FUA write completes after its data reached flash, while its L2P
+       entry is still a dirty cache line. An unplanned reset loses the line,
+       and nothing outside it ties the block to the LBA.
+     - high
+     - A FUA write, and every write before a Flush, completes only after its
+       L2P line is written back to DRAM. Specified, not built yet.
+     - Top level: ``write_fua`` and ``flush_durable``, both on the
+       known-failures list.
+   * - 15
+     - An Asynchronous Event Request stays outstanding on the admin queue and
+       holds a command slot, so the idle flag never rises and controller
+       disable, shutdown and a planned reset wait forever.
+     - high
+     - Admin commands held by firmware do not count toward the idle flag, and
+       firmware can release one through the mailbox without a CQE, which also
+       returns its CQ 0 reservation.
+     - Unit: ``cq_post`` test ``discard``. Not written at the top level: an
+       outstanding admin command during controller disable.
+   * - 16
+     - The block is reset alone while DRAM holds half of a write burst or a
+       flash read is outstanding. After reset the next write completes the
+       old burst, or the old read completes under a reused tag.
+     - medium
+     - The specification requires the host DMA port, the DRAM port and the
+       flash back end to be reset with the block, discarding outstanding
+       transactions. The testbench resets its models with the block.
+     - Top level: ``reset_mid_traffic``, whose models are reset with the
+       block.
