@@ -138,6 +138,7 @@ model:
 endif
 
 include dv/mutants/mutants.mk
+include formal/formal.mk
 
 # Synthesis: the full configuration as a whole, and every unit in the layout
 # configuration. Measures cells, area and the clock estimate.
@@ -155,7 +156,7 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	@$(call synth_run,cbg_$*,$(BUILD)/syn/$*,Cfg=cbg_pkg::CbgCfgLayout,rtl/cbg_pkg.sv rtl/common/common.f rtl/$*/$*.f)
 
 # Steps that are not set up yet fail rather than pass
-coverage formal pnr:
+coverage pnr:
 	@echo "make $@: this step is not set up yet" >&2; exit 1
 
 clean:

@@ -1,0 +1,11 @@
+rtl/cbg_pkg.sv
+-f rtl/common/common.f
+rtl/inflight/cbg_inflight_digest.sv
+rtl/map_ref/cbg_map_ring.sv
+rtl/sq_fetch/cbg_sq_arb.sv
+formal/cbg_digest_check.sv
+formal/cbg_ring_model.sv
+formal/cbg_ring_invariants.sv
+formal/cbg_arb_check.sv
+formal/cbg_formal_bind.sv
+dv/unit/formal_sva/tb_formal_sva.sv
