@@ -152,33 +152,7 @@ module tb_top;
   // Nothing is offered or accepted while the block is in reset
   function automatic string high_in_reset();
     string names = "";
-    logic [24:0] levels = {
-      bar_if.awready,
-      bar_if.wready,
-      bar_if.bvalid,
-      bar_if.arready,
-      bar_if.rvalid,
-      mgmt_if.awready,
-      mgmt_if.wready,
-      mgmt_if.bvalid,
-      mgmt_if.arready,
-      mgmt_if.rvalid,
-      host_if.awvalid,
-      host_if.wvalid,
-      host_if.bready,
-      host_if.arvalid,
-      host_if.rready,
-      host_if.msix_valid,
-      dram_if.awvalid,
-      dram_if.wvalid,
-      dram_if.bready,
-      dram_if.arvalid,
-      dram_if.rready,
-      flash_if.cmd_valid,
-      flash_if.cpl_ready,
-      flash_if.wr_tvalid,
-      flash_if.rd_tready
-    };
+    logic [24:0] levels;
     string labels[25] = '{
         "s_bar_awready",
         "s_bar_wready",
@@ -205,6 +179,35 @@ module tb_top;
         "flash_cpl_ready",
         "flash_wr_tvalid",
         "flash_rd_tready"
+    };
+    // Assigned as a statement: Verilator left the declaration's initial value
+    // in place of the sampled outputs
+    levels = {
+      bar_if.awready,
+      bar_if.wready,
+      bar_if.bvalid,
+      bar_if.arready,
+      bar_if.rvalid,
+      mgmt_if.awready,
+      mgmt_if.wready,
+      mgmt_if.bvalid,
+      mgmt_if.arready,
+      mgmt_if.rvalid,
+      host_if.awvalid,
+      host_if.wvalid,
+      host_if.bready,
+      host_if.arvalid,
+      host_if.rready,
+      host_if.msix_valid,
+      dram_if.awvalid,
+      dram_if.wvalid,
+      dram_if.bready,
+      dram_if.arvalid,
+      dram_if.rready,
+      flash_if.cmd_valid,
+      flash_if.cpl_ready,
+      flash_if.wr_tvalid,
+      flash_if.rd_tready
     };
     foreach (labels[i]) if (levels[24-i] !== 1'b0) names = {names, " ", labels[i]};
     return names;
