@@ -1,0 +1,246 @@
+// Card DRAM: AXI4 slave with settable latency, reordering by ID and a backdoor
+
+class cbg_dram_burst;
+  int unsigned id;
+  longint unsigned addr;
+  int unsigned len;
+  int unsigned beat;
+  longint unsigned due;
+  bit error;
+endclass
+
+class cbg_dram_model;
+  virtual cbg_daxi_if #(.IdW(6)) vif;
+  cbg_rng rng;
+
+  // Knobs
+  int unsigned latency = 60;
+  int unsigned jitter = 0;
+  int unsigned ar_ready_percent = 100;
+  int unsigned aw_ready_percent = 100;
+  int unsigned w_ready_percent = 100;
+  bit reorder = 1;
+  longint unsigned error_addr[$];
+
+  logic [255:0] words[longint unsigned];
+  bit in_reset = 1;
+  cbg_dram_burst reads[$];
+  cbg_dram_burst read_current;
+  cbg_dram_burst write_addr[$];
+  logic [255:0] write_data[$];
+  logic [31:0] write_strobe[$];
+  bit write_last[$];
+  cbg_dram_burst write_resp[$];
+  bit read_hold;
+  bit resp_hold;
+  int unsigned line_reads;
+  int unsigned line_writes;
+  int unsigned reordered;
+
+  function new(virtual cbg_daxi_if #(.IdW(6)) vif, cbg_rng rng);
+    this.vif = vif;
+    this.rng = rng;
+  endfunction
+
+  function void reset();
+    reads.delete();
+    read_current = null;
+    write_addr.delete();
+    write_data.delete();
+    write_strobe.delete();
+    write_last.delete();
+    write_resp.delete();
+    read_hold = 0;
+    resp_hold = 0;
+    vif.arready = 0;
+    vif.awready = 0;
+    vif.wready = 0;
+    vif.rvalid = 0;
+    vif.rlast = 0;
+    vif.rid = '0;
+    vif.rdata = '0;
+    vif.rresp = '0;
+    vif.bvalid = 0;
+    vif.bid = '0;
+    vif.bresp = '0;
+  endfunction
+
+  // Backdoor
+  function logic [255:0] peek_word(longint unsigned addr);
+    longint unsigned index = addr >> 5;
+    return words.exists(index) ? words[index] : '0;
+  endfunction
+
+  function void poke_word(longint unsigned addr, logic [255:0] value);
+    words[addr>>5] = value;
+  endfunction
+
+  function cbg_pkg::line_t peek_line(longint unsigned addr);
+    return {peek_word((addr & ~64'd63) + 32), peek_word(addr & ~64'd63)};
+  endfunction
+
+  function void poke_line(longint unsigned addr, cbg_pkg::line_t value);
+    poke_word(addr & ~64'd63, value[255:0]);
+    poke_word((addr & ~64'd63) + 32, value[511:256]);
+  endfunction
+
+  function logic [63:0] peek_qword(longint unsigned addr);
+    logic [255:0] word = peek_word(addr);
+    return word[(addr%32)/8*64+:64];
+  endfunction
+
+  function void poke_qword(longint unsigned addr, logic [63:0] value);
+    logic [255:0] word = peek_word(addr);
+    word[(addr%32)/8*64+:64] = value;
+    poke_word(addr, word);
+  endfunction
+
+  function logic [127:0] peek_entry16(longint unsigned addr);
+    return {peek_qword(addr + 8), peek_qword(addr)};
+  endfunction
+
+  function void clear_range(longint unsigned base, longint unsigned bytes);
+    for (longint unsigned addr = base; addr < base + bytes; addr += 32) words.delete(addr >> 5);
+  endfunction
+
+  function bit hits_error(longint unsigned addr, int unsigned len);
+    foreach (error_addr[i]) begin
+      if (error_addr[i] >= addr && error_addr[i] < addr + 32 * (len + 1)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function int pick(ref cbg_dram_burst bursts[$]);
+    int candidates[$];
+    bit seen[int unsigned];
+    foreach (bursts[i]) begin
+      if (!seen.exists(bursts[i].id)) begin
+        seen[bursts[i].id] = 1;
+        if (bursts[i].due <= tb_cycle) candidates.push_back(i);
+      end
+      if (!reorder) break;
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[rng.range(0, candidates.size()-1)];
+  endfunction
+
+  function void check_burst(string channel, longint unsigned addr, int unsigned len,
+                            logic [2:0] size, logic [1:0] burst);
+    if (size != 3'd5 || burst != 2'd1) begin
+      $error("dram %s: size %0d burst %0d, expected 32-byte INCR", channel, size, burst);
+    end
+    if (addr % 64 != 0 || len != 1) begin
+      $error("dram %s: address %h len %0d, expected one 64-byte line", channel, addr, len);
+    end
+    if ((addr % 4096) + 32 * (len + 1) > 4096) begin
+      $error("dram %s: burst at %h len %0d crosses 4 KiB", channel, addr, len);
+    end
+  endfunction
+
+  function void drive();
+    int index;
+    vif.arready = !in_reset && rng.chance(ar_ready_percent);
+    vif.awready = !in_reset && rng.chance(aw_ready_percent);
+    vif.wready  = !in_reset && rng.chance(w_ready_percent);
+    if (!read_hold) begin
+      vif.rvalid = 0;
+      if (!in_reset) begin
+        if (read_current == null) begin
+          index = pick(reads);
+          if (index >= 0) begin
+            if (index > 0) reordered++;
+            read_current = reads[index];
+            reads.delete(index);
+          end
+        end
+        if (read_current != null) begin
+          vif.rvalid = 1;
+          vif.rid = read_current.id[5:0];
+          vif.rdata = peek_word(read_current.addr + 32 * read_current.beat);
+          vif.rresp = read_current.error ? 2'b10 : 2'b00;
+          vif.rlast = read_current.beat == read_current.len;
+        end
+      end
+    end
+    if (!resp_hold) begin
+      vif.bvalid = 0;
+      if (!in_reset) begin
+        index = pick(write_resp);
+        if (index >= 0) begin
+          vif.bvalid = 1;
+          vif.bid = write_resp[index].id[5:0];
+          vif.bresp = write_resp[index].error ? 2'b10 : 2'b00;
+          write_resp.delete(index);
+        end
+      end
+    end
+  endfunction
+
+  function void sample ();
+    read_hold = 0;
+    resp_hold = 0;
+    if (in_reset) return;
+    read_hold = vif.rvalid && !vif.rready;
+    resp_hold = vif.bvalid && !vif.bready;
+    if (vif.arvalid && vif.arready) begin
+      cbg_dram_burst burst = new();
+      burst.id = vif.arid;
+      burst.addr = vif.araddr;
+      burst.len = vif.arlen;
+      burst.due = tb_cycle + latency + rng.range(0, jitter);
+      burst.error = hits_error(burst.addr, burst.len);
+      check_burst("read", burst.addr, burst.len, vif.arsize, vif.arburst);
+      reads.push_back(burst);
+      line_reads++;
+    end
+    if (vif.rvalid && vif.rready) begin
+      read_current.beat++;
+      if (read_current.beat > read_current.len) read_current = null;
+    end
+    if (vif.awvalid && vif.awready) begin
+      cbg_dram_burst burst = new();
+      burst.id = vif.awid;
+      burst.addr = vif.awaddr;
+      burst.len = vif.awlen;
+      burst.error = hits_error(burst.addr, burst.len);
+      check_burst("write", burst.addr, burst.len, vif.awsize, vif.awburst);
+      write_addr.push_back(burst);
+    end
+    if (vif.wvalid && vif.wready) begin
+      write_data.push_back(vif.wdata);
+      write_strobe.push_back(vif.wstrb);
+      write_last.push_back(vif.wlast);
+    end
+    while (write_addr.size() > 0 && write_data.size() > write_addr[0].len) begin
+      cbg_dram_burst burst = write_addr.pop_front();
+      for (int beat = 0; beat <= burst.len; beat++) begin
+        logic [255:0] data = write_data.pop_front();
+        logic [31:0] strobe = write_strobe.pop_front();
+        bit last = write_last.pop_front();
+        logic [255:0] word = peek_word(burst.addr + 32 * beat);
+        if (last != (beat == burst.len))
+          $error("dram write at %h: WLAST on beat %0d", burst.addr, beat);
+        if (strobe != '1)
+          $error("dram write at %h: strobes %h, expected all set", burst.addr, strobe);
+        for (int i = 0; i < 32; i++) if (strobe[i]) word[i*8+:8] = data[i*8+:8];
+        if (!burst.error) poke_word(burst.addr + 32 * beat, word);
+      end
+      burst.due = tb_cycle + latency / 2 + rng.range(0, jitter);
+      write_resp.push_back(burst);
+      line_writes++;
+    end
+  endfunction
+
+  function int unsigned outstanding();
+    return reads.size() + (read_current != null) + write_addr.size() + write_resp.size();
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      drive();
+      #1;
+      sample ();
+    end
+  endtask
+endclass

@@ -1,0 +1,261 @@
+// Host AXI4 slave with random latency, back-pressure, reordering and errors
+
+class cbg_axi_burst;
+  int unsigned id;
+  longint unsigned addr;
+  int unsigned len;
+  int unsigned beat;
+  longint unsigned due;
+  bit error;
+  cbg_pkg::line_t data[$];
+  logic [63:0] strobe[$];
+endclass
+
+virtual class cbg_write_listener;
+  pure virtual function void visible(longint unsigned addr, cbg_pkg::line_t data,
+                                     logic [63:0] strobe);
+  pure virtual function void interrupt(int unsigned vector);
+endclass
+
+class cbg_host_axi;
+  virtual cbg_haxi_if vif;
+  cbg_host_mem mem;
+  cbg_rng rng;
+  cbg_write_listener listener;
+
+  // Knobs
+  int unsigned ar_ready_percent = 80;
+  int unsigned aw_ready_percent = 80;
+  int unsigned w_ready_percent = 80;
+  int unsigned b_ready_percent = 100;
+  int unsigned msix_ready_percent = 90;
+  int unsigned latency_min = 20;
+  int unsigned latency_max = 120;
+  bit interleave = 1;
+  longint unsigned error_low[$];
+  longint unsigned error_high[$];
+
+  bit in_reset = 1;
+  cbg_axi_burst reads[$];
+  cbg_axi_burst read_current;
+  cbg_axi_burst write_addr[$];
+  cbg_pkg::line_t write_data[$];
+  logic [63:0] write_strobe[$];
+  bit write_last[$];
+  cbg_axi_burst write_resp[$];
+  cbg_axi_burst resp_current;
+  bit read_hold;
+  bit resp_hold;
+  int unsigned reads_done;
+  int unsigned writes_done;
+  int unsigned errors_injected;
+  int unsigned read_switches;
+  int unsigned last_read_id = 'hffff;
+
+  function new(virtual cbg_haxi_if vif, cbg_host_mem mem, cbg_rng rng);
+    this.vif = vif;
+    this.mem = mem;
+    this.rng = rng;
+  endfunction
+
+  function void reset();
+    reads.delete();
+    read_current = null;
+    write_addr.delete();
+    write_data.delete();
+    write_strobe.delete();
+    write_last.delete();
+    write_resp.delete();
+    resp_current = null;
+    read_hold = 0;
+    resp_hold = 0;
+    vif.msix_ready = 0;
+    vif.arready = 0;
+    vif.awready = 0;
+    vif.wready = 0;
+    vif.rvalid = 0;
+    vif.bvalid = 0;
+    vif.rlast = 0;
+    vif.rid = '0;
+    vif.rdata = '0;
+    vif.rresp = '0;
+    vif.bid = '0;
+    vif.bresp = '0;
+  endfunction
+
+  function bit hits_error(longint unsigned addr, int unsigned len);
+    longint unsigned last = (addr & ~64'd63) + 64 * (len + 1) - 1;
+    foreach (error_low[i]) begin
+      if (addr <= error_high[i] && last >= error_low[i]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void check_burst(string channel, longint unsigned addr, int unsigned len,
+                            logic [2:0] size, logic [1:0] burst);
+    longint unsigned first = addr & ~64'd63;
+    if (size != 3'd6 || burst != 2'd1) begin
+      $error("host %s: size %0d burst %0d, expected 64-byte INCR", channel, size, burst);
+    end
+    if ((first % 4096) + 64 * (len + 1) > 4096) begin
+      $error("host %s: burst at %h len %0d crosses a 4 KiB boundary", channel, addr, len);
+    end
+    if (addr % 4 != 0) $error("host %s: address %h is not dword aligned", channel, addr);
+  endfunction
+
+  // Oldest burst of each ID whose latency has passed
+  function int pick(ref cbg_axi_burst bursts[$]);
+    int candidates[$];
+    bit seen[int unsigned];
+    foreach (bursts[i]) begin
+      if (!seen.exists(bursts[i].id)) begin
+        seen[bursts[i].id] = 1;
+        if (bursts[i].due <= tb_cycle) candidates.push_back(i);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[rng.range(0, candidates.size()-1)];
+  endfunction
+
+  function void drive();
+    int index;
+    vif.arready = !in_reset && rng.chance(ar_ready_percent);
+    vif.awready = !in_reset && rng.chance(aw_ready_percent);
+    vif.wready = !in_reset && rng.chance(w_ready_percent);
+    vif.msix_ready = !in_reset && rng.chance(msix_ready_percent);
+
+    // Read data: hold an unaccepted beat, else pick a burst
+    if (!read_hold) begin
+      vif.rvalid = 0;
+      if (!in_reset) begin
+        if (read_current == null || interleave) begin
+          index = pick(reads);
+          read_current = (index >= 0) ? reads[index] : null;
+        end
+        if (read_current != null) begin
+          vif.rvalid = 1;
+          vif.rid = read_current.id[7:0];
+          vif.rdata = read_current.error ? {8{mix64(tb_cycle)}} :
+              mem.read_line((read_current.addr & ~64'd63) + 64 * read_current.beat);
+          vif.rresp = read_current.error ? 2'b10 : 2'b00;
+          vif.rlast = read_current.beat == read_current.len;
+        end
+      end
+    end
+
+    // Write responses: a write becomes visible when its response is issued
+    if (!resp_hold) begin
+      vif.bvalid = 0;
+      if (!in_reset && rng.chance(b_ready_percent)) begin
+        index = pick(write_resp);
+        if (index >= 0) begin
+          resp_current = write_resp[index];
+          write_resp.delete(index);
+          if (!resp_current.error) begin
+            foreach (resp_current.data[i]) begin
+              longint unsigned line_addr = (resp_current.addr & ~64'd63) + 64 * i;
+              mem.write_line(line_addr, resp_current.data[i], resp_current.strobe[i]);
+              if (listener != null) begin
+                listener.visible(line_addr, resp_current.data[i], resp_current.strobe[i]);
+              end
+            end
+          end
+          vif.bvalid = 1;
+          vif.bid = resp_current.id[7:0];
+          vif.bresp = resp_current.error ? 2'b10 : 2'b00;
+        end
+      end
+    end
+  endfunction
+
+  function void sample ();
+    read_hold = 0;
+    resp_hold = 0;
+    if (in_reset) return;
+    read_hold = vif.rvalid && !vif.rready;
+    resp_hold = vif.bvalid && !vif.bready;
+    if (vif.msix_valid && vif.msix_ready && listener != null) listener.interrupt(vif.msix_vector);
+    if (vif.arvalid && vif.arready) begin
+      cbg_axi_burst burst = new();
+      burst.id = vif.arid;
+      burst.addr = vif.araddr;
+      burst.len = vif.arlen;
+      burst.due = tb_cycle + rng.range(latency_min, latency_max);
+      burst.error = hits_error(burst.addr, burst.len);
+      if (burst.error) errors_injected++;
+      check_burst("read", burst.addr, burst.len, vif.arsize, vif.arburst);
+      reads.push_back(burst);
+    end
+    if (vif.rvalid && vif.rready) begin
+      if (last_read_id != 'hffff && last_read_id != read_current.id && read_current.beat != 0)
+        read_switches++;
+      last_read_id = read_current.id;
+      read_current.beat++;
+      if (read_current.beat > read_current.len) begin
+        foreach (reads[i]) begin
+          if (reads[i] == read_current) begin
+            reads.delete(i);
+            break;
+          end
+        end
+        read_current = null;
+        reads_done++;
+      end
+    end
+    if (vif.awvalid && vif.awready) begin
+      cbg_axi_burst burst = new();
+      burst.id = vif.awid;
+      burst.addr = vif.awaddr;
+      burst.len = vif.awlen;
+      burst.error = hits_error(burst.addr, burst.len);
+      if (burst.error) errors_injected++;
+      check_burst("write", burst.addr, burst.len, vif.awsize, vif.awburst);
+      write_addr.push_back(burst);
+    end
+    if (vif.wvalid && vif.wready) begin
+      write_data.push_back(vif.wdata);
+      write_strobe.push_back(vif.wstrb);
+      write_last.push_back(vif.wlast);
+    end
+    if (vif.bvalid && vif.bready) begin
+      resp_current = null;
+      writes_done++;
+    end
+    assemble_writes();
+  endfunction
+
+  // Pair write data with addresses in order, checking WLAST and strobes
+  function void assemble_writes();
+    while (write_addr.size() > 0 && write_data.size() > write_addr[0].len) begin
+      cbg_axi_burst burst = write_addr.pop_front();
+      for (int beat = 0; beat <= burst.len; beat++) begin
+        logic [63:0] strobe = write_strobe.pop_front();
+        bit last = write_last.pop_front();
+        if (last != (beat == burst.len)) begin
+          $error("host write at %h: WLAST %0d on beat %0d of %0d", burst.addr, last, beat,
+                 burst.len + 1);
+        end
+        if (beat == 0 && (strobe & ~(~64'(0) << (burst.addr % 64))) != 0) begin
+          $error("host write at %h: strobe %h below the start address", burst.addr, strobe);
+        end
+        burst.data.push_back(write_data.pop_front());
+        burst.strobe.push_back(strobe);
+      end
+      burst.due = tb_cycle + rng.range(latency_min, latency_max);
+      write_resp.push_back(burst);
+    end
+  endfunction
+
+  function int unsigned outstanding();
+    return reads.size() + write_addr.size() + write_resp.size() + (resp_current != null);
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      drive();
+      #1;
+      sample ();
+    end
+  endtask
+endclass
