@@ -43,9 +43,10 @@ tb_dir = $(filter %/$(1),$(TESTBENCH_DIRS))
 	$(foreach sim,$(SIMULATORS),$(foreach tb,$(TESTBENCHES),suite-$(sim)-$(tb)))
 
 help:
-	@echo "make lint test elab    checks run by CI"
-	@echo "make model             protocol models (outside CI)"
-	@echo "make -j N test         testbenches run in parallel"
+	@echo "make lint test elab coverage formal   checks run by CI"
+	@echo "make mutants                          planted faults against their tests"
+	@echo "make model                            protocol models (outside CI)"
+	@echo "make synth                            synthesis (outside CI)"
 
 # Lint: Verilator -Wall and slang on each shipped configuration
 lint: $(foreach config,$(CONFIGS),lint-$(config))
@@ -139,6 +140,7 @@ endif
 
 include dv/mutants/mutants.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 # Synthesis: the full configuration as a whole, and every unit in the layout
 # configuration. Measures cells, area and the clock estimate.
@@ -156,7 +158,7 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	@$(call synth_run,cbg_$*,$(BUILD)/syn/$*,Cfg=cbg_pkg::CbgCfgLayout,rtl/cbg_pkg.sv rtl/common/common.f rtl/$*/$*.f)
 
 # Steps that are not set up yet fail rather than pass
-coverage pnr:
+pnr:
 	@echo "make $@: this step is not set up yet" >&2; exit 1
 
 clean:

@@ -149,10 +149,39 @@ module tb_top;
   // Cycle count for the models
   always @(posedge clk) tb_cycle <= tb_cycle + 1;
 
+  // Outputs checked while the block is in reset
+  logic [24:0] reset_levels;
+  assign reset_levels = {
+    bar_if.awready,
+    bar_if.wready,
+    bar_if.bvalid,
+    bar_if.arready,
+    bar_if.rvalid,
+    mgmt_if.awready,
+    mgmt_if.wready,
+    mgmt_if.bvalid,
+    mgmt_if.arready,
+    mgmt_if.rvalid,
+    host_if.awvalid,
+    host_if.wvalid,
+    host_if.bready,
+    host_if.arvalid,
+    host_if.rready,
+    host_if.msix_valid,
+    dram_if.awvalid,
+    dram_if.wvalid,
+    dram_if.bready,
+    dram_if.arvalid,
+    dram_if.rready,
+    flash_if.cmd_valid,
+    flash_if.cpl_ready,
+    flash_if.wr_tvalid,
+    flash_if.rd_tready
+  };
+
   // Nothing is offered or accepted while the block is in reset
-  function automatic string high_in_reset();
+  function automatic string high_in_reset(logic [24:0] levels);
     string names = "";
-    logic [24:0] levels;
     string labels[25] = '{
         "s_bar_awready",
         "s_bar_wready",
@@ -180,35 +209,6 @@ module tb_top;
         "flash_wr_tvalid",
         "flash_rd_tready"
     };
-    // Assigned as a statement: Verilator left the declaration's initial value
-    // in place of the sampled outputs
-    levels = {
-      bar_if.awready,
-      bar_if.wready,
-      bar_if.bvalid,
-      bar_if.arready,
-      bar_if.rvalid,
-      mgmt_if.awready,
-      mgmt_if.wready,
-      mgmt_if.bvalid,
-      mgmt_if.arready,
-      mgmt_if.rvalid,
-      host_if.awvalid,
-      host_if.wvalid,
-      host_if.bready,
-      host_if.arvalid,
-      host_if.rready,
-      host_if.msix_valid,
-      dram_if.awvalid,
-      dram_if.wvalid,
-      dram_if.bready,
-      dram_if.arvalid,
-      dram_if.rready,
-      flash_if.cmd_valid,
-      flash_if.cpl_ready,
-      flash_if.wr_tvalid,
-      flash_if.rd_tready
-    };
     foreach (labels[i]) if (levels[24-i] !== 1'b0) names = {names, " ", labels[i]};
     return names;
   endfunction
@@ -219,7 +219,10 @@ module tb_top;
 
   always @(negedge clk) begin
     if (check_reset_outputs && rst_n === 1'b0) begin
-      string names = high_in_reset();
+      // Assigned as a statement: an initializer here would run only once, at
+      // time zero, because the block's variables are static
+      string names;
+      names = high_in_reset(reset_levels);
       if (names != "") $error("tb: not low during reset:%s", names);
     end
   end
