@@ -58,7 +58,11 @@ module cbg_chunk_buf
   line_t                         bank_rd_data   [    Banks];
   logic                          alloc_clear;
   logic                          running;
+  // Sized for the full configuration, so a smaller one leaves the top bits
+  // unused
+  /* verilator lint_off UNUSEDSIGNAL */
   buf_id_t                       alloc_clear_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [          BufW:0] buf_floor      [Cfg.NumNs];
 
   // Read return pipeline, one stage per RAM cycle

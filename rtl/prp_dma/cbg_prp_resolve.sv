@@ -21,7 +21,11 @@ module cbg_prp_resolve
     input logic clk,
     input logic rst_n,
     input logic record_valid,
+    // Sized for the full configuration, so a smaller one leaves the top bits
+    // unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input tag_t record_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [RecordWidth-1:0] record,
     input logic dma_req_valid,
     output logic dma_req_ready,
