@@ -102,6 +102,54 @@ configuration has 24 engines, 256 buffers, 256 tags and a 256 KiB cache. The
 layout configuration, used for place and route, has 4 engines, 32 buffers, 64
 tags and a 32 KiB cache.
 
+Interfaces between units
+------------------------
+
+Every unit takes ``cbg_cfg_t`` and its message types as parameters, and the
+message structs are defined once in ``cbg_pkg``. Ports that carry a payload
+use valid and ready in the AXI manner: a valid stays up with a stable payload
+until ready, a ready may depend on valid, and a valid never depends on
+ready. A port with valid and no ready is a one-cycle pulse that its receiver
+always takes (doorbells, table writes, slot frees, events). Level outputs
+such as the idle flags and the per-namespace ``ok`` vectors come from flops.
+
+The sequencer's servers answer one request with one response carrying the
+task tag, in any order across tags, and a task never has two requests out.
+A client always sinks the responses it asked for, so no server can be blocked
+by the unit that asked it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Interface
+     - Rule
+   * - Tag and buffer allocation
+     - ``tag_ns_ok`` and ``buf_ns_ok`` say per namespace that a tag or buffer
+       can be granted. The allocation's ready is that bit for the requested
+       namespace, and the granted id is valid in the same cycle, so
+       ``cbg_prp_dma`` takes a tag and a buffer together.
+   * - Commands to ``cbg_prp_dma``
+     - ``cmd_ns_ready`` leaves room for four more commands of the namespace,
+       because the dispatcher samples it when it picks.
+   * - Chunk buffer ports
+     - A read answers exactly three cycles after it is accepted, with no
+       back-pressure, so a client reserves room for every read it issues.
+       ``buf_nonzero`` shows every write accepted a cycle earlier.
+   * - Metadata cache ports
+     - Reads and full-line writes of one 64-byte line are performed in the
+       order they were accepted over both ports. Responses to different lines
+       may come back in any order, and each port has its own response queue.
+   * - Command accounting
+     - ``cmd_open`` reaches ``cbg_cq_post`` before the command is dispatched,
+       ``cmd_split`` after the command's last task was created, and one
+       ``task_done`` per task. A read's ``task_done`` follows its data write
+       responses.
+   * - CQ reservation
+     - ``cq_consumed`` returns CQ entries to ``cbg_sq_fetch`` when the host
+       moves a CQ head, and for every admin command that firmware releases
+       without a CQE.
+
 Life of a command
 -----------------
 
