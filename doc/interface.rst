@@ -287,8 +287,12 @@ restart an SQ by rewriting word 3.
        [23:16] coalescing time
 
 An interrupt is requested for a CQ when ``count + 1`` CQEs have been written
-since its last interrupt, or ``time x 256`` cycles after the first CQE not yet
-signalled, whichever comes first. A time of 0 disables the time limit.
+since its last interrupt, or when the time limit runs out, whichever comes
+first. The time limit runs out between ``(time - 1) x 256`` and
+``time x 256`` cycles, plus a few cycles, after the write response of the first
+CQE not yet signalled. A time of 0 disables the time limit. A CQE whose write
+response arrives in the cycle the request is made counts toward the next
+interrupt.
 
 Global settings
 ~~~~~~~~~~~~~~~
@@ -592,7 +596,7 @@ Planned reset
 Firmware stops fetch, waits for idle, cleans the cache and reads the ring head
 and tail. After the reset it loads the same head and tail with the ring-load
 register before enabling the controller. The index overflow store is mirrored
-in DRAM and is reloaded by the block after reset.
+in DRAM, and the block reloads it whenever the controller is enabled.
 
 Not yet built
 -------------
