@@ -115,7 +115,7 @@ target that produced it. Requirements' targets are shown as given there.
 | SHA farm, 24 engines busy | | 4,225 cycles per chunk per engine, 23.27 bytes per cycle | `make test`, `sha_farm` `back_to_back` |
 | Host read stream into chunk buffers | | 63.1 bytes per cycle | `make test`, `prp_dma` `throughput` |
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
-| Line and branch coverage of the RTL | 90% | 99.1% of lines, 98.2% of branches | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.5% of lines, 98.6% of branches | `make coverage` |
 | Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | 1.33 million cells, 296,000 flops, 401 macros, 705,800 square micrometres; the layout estimate meets 3.0 ns by 53 ps | `make synth` |
 | Protocol models | | no violation in 7 runs, each under five minutes | `make model` |
 | Formal proofs | | digest table and SQ arbiter proved, free ring to depth 12 | `make formal` |
@@ -183,4 +183,5 @@ Design limits:
 - Several units meet 3.0 ns by thin margins in the synthesis estimate (qos 11
   ps, sha_farm 2 ps), and the plain netlist timing with ideal clocks is
   negative until layout buffers the wide nets.
-- A CI run takes longer than the 30-minute aim.
+- A CI run of `make lint test elab coverage formal` took 24 minutes on this
+  machine with 8 cores, inside the 30-minute aim but over the 10-minute one.
