@@ -400,6 +400,10 @@ some of its eight sectors.
      - With the deallocate attribute, each whole chunk inside a range becomes
        unmapped. Partial chunks at the ends of a range are left unchanged.
        Without it the command completes with success and changes nothing.
+       Every range is checked against the namespace size before any chunk is
+       changed, and one range past the end fails the whole command with LBA
+       Out of Range and no effect. Reading the range list never holds up task
+       creation in other namespaces.
    * - Flush
      - Completes after every write completed before the Flush was fetched is
        durable in flash.
@@ -428,6 +432,9 @@ statuses the command reports is free.
    * - Data Transfer Error
      - 0/04h
      - A host AXI error response on the command's data or PRP list.
+   * - Internal Error
+     - 0/06h
+     - A DRAM error response to a metadata access that the chunk needed.
    * - Invalid Namespace or Format
      - 0/0Bh
      - NSID 0, above 32 or of a disabled namespace.
@@ -436,10 +443,15 @@ statuses the command reports is free.
      - PRP1 not dword aligned, or a PRP list entry with a nonzero offset.
    * - LBA Out of Range
      - 0/80h
-     - SLBA + NLB past the namespace size.
+     - SLBA + NLB past the namespace size, or a Dataset Management range
+       (starting LBA plus length) past it.
    * - Capacity Exceeded
      - 0/81h
      - No free block for a chunk that needs one.
+   * - Namespace Not Ready
+     - 0/82h
+     - The namespace's slot floor and shared cap are both 0, so it can never
+       take a command slot. DNR is clear.
    * - Write Fault
      - 2/80h
      - A flash write failed three times. The block returns to the ring.
@@ -522,22 +534,43 @@ Errors
    * - Event
      - Outcome
    * - Host AXI error on an SQE fetch
-     - The SQEs are dropped and refetched later. Controller Fatal Status is
-       set and a firmware event is raised.
+     - The SQEs of the burst are dropped and the SQ's head does not pass
+       them. Controller Fatal Status is set and a firmware event is raised.
+       While CSTS.CFS is set no SQ is fetched. Commands already fetched run
+       to completion.
    * - Host AXI error on a CQE write
-     - Controller Fatal Status and a firmware event. The command's slot is
-       freed.
+     - The CQE is lost and no MSI-X request is made for it. The command's
+       slot is freed. Controller Fatal Status and a firmware event.
    * - Host AXI error on data or a PRP list
      - Data Transfer Error for the command.
-   * - DRAM error response
-     - Controller Fatal Status and a firmware event. Metadata is no longer
-       trusted.
+   * - DRAM error response to a metadata read or write that a task needs
+     - The task completes with Internal Error (0/06h). It uses none of the
+       data of the failed access: a failed lookup is neither a hit nor a
+       miss, a failed L2P lookup returns no data to the host, and no count
+       is changed on the basis of a failed read. A count that the task had
+       already taken (pin or allocate) is left in place, so a block can leak
+       but is never freed while referenced. A chunk whose L2P update failed
+       keeps its old entry. A chunk whose L2P update succeeded and whose
+       later decrement failed has its new content, and the old block's count
+       stays one too high. The task still leaves its hazard chain and
+       releases its digest in turn, so every other task continues.
+       Controller Fatal Status and the dram_error event follow.
+   * - DRAM error response to a line write-back
+     - The line's update is lost in DRAM. Controller Fatal Status and the
+       dram_error event. A FUA write or a Flush whose write-back meets the
+       error completes with Internal Error.
    * - Flash media error
      - Two retries, then Write Fault or Unrecovered Read Error.
    * - Index buckets and overflow store full
      - The chunk is stored unindexed and the table-full event is raised.
    * - Doorbell to a missing or disabled queue, or past its size
      - The write is ignored and a firmware event is raised.
+
+After a DRAM error the block table counts, the free ring and the index are no
+longer trusted. Firmware stops fetch, waits for idle and rebuilds them from the
+L2P tables, which stay exact for every chunk whose command completed without
+error. Counts can only be too high, never too low, so no referenced block is
+handed out again before the rebuild.
 
 Durability
 ----------
@@ -547,6 +580,19 @@ completed before a Flush, the completion also means that the chunk's L2P entry
 has been written back to card DRAM, so that firmware can rebuild counts and the
 free ring from the L2P tables after a power loss. Without FUA or Flush, the
 L2P entry may still be a dirty line in the metadata cache.
+
+- A FUA write completes only after the flash back end has its data and the
+  DRAM write response has returned for every L2P line that the command
+  changed.
+- A Flush completes only after every L2P line changed by a write that
+  completed before the Flush was submitted has been written back and
+  acknowledged by DRAM, and after the back-end flush. Lines dirtied later may
+  be written back too.
+- Other commands, in the flushing namespace and in every other one, keep
+  flowing while a Flush is pending, and several Flushes may be in flight at
+  once.
+- A DRAM error response to one of these write-backs completes the FUA write or
+  the Flush with Internal Error (0/06h).
 
 Constant-time completion
 ------------------------

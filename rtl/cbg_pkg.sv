@@ -198,6 +198,7 @@ package cbg_pkg;
     logic [5:0]       mshr_cap;
     logic [SpanW-1:0] ct_seed_unique;
     logic [SpanW-1:0] ct_seed_dup;
+    logic [SpanW-1:0] ct_seed_waited;
   } dom_cfg_t;
 
   typedef enum logic {
@@ -501,11 +502,12 @@ package cbg_pkg;
     IdxDelete  = 2'd3
   } idx_op_e;
 
-  typedef enum logic [1:0] {
-    IdxHit        = 2'd0,
-    IdxMiss       = 2'd1,
-    IdxDone       = 2'd2,
-    IdxNotIndexed = 2'd3
+  typedef enum logic [2:0] {
+    IdxHit        = 3'd0,
+    IdxMiss       = 3'd1,
+    IdxDone       = 3'd2,
+    IdxNotIndexed = 3'd3,
+    IdxError      = 3'd4
   } idx_result_e;
 
   typedef struct packed {
@@ -539,14 +541,18 @@ package cbg_pkg;
   } l2p_entry_t;
 
   // cbg_map_ref
-  typedef enum logic [2:0] {
-    MapL2pLookup = 3'd0,
-    MapL2pUpdate = 3'd1,
-    MapPin       = 3'd2,
-    MapAlloc     = 3'd3,
-    MapDecrement = 3'd4,
-    MapSetLoc    = 3'd5,
-    MapPush      = 3'd6
+  // MapL2pSync writes back the L2P line of (ns, chunk) and MapSyncAll every
+  // line dirty when it is taken; both answer after the DRAM write responses
+  typedef enum logic [3:0] {
+    MapL2pLookup = 4'd0,
+    MapL2pUpdate = 4'd1,
+    MapPin       = 4'd2,
+    MapAlloc     = 4'd3,
+    MapDecrement = 4'd4,
+    MapSetLoc    = 4'd5,
+    MapPush      = 4'd6,
+    MapL2pSync   = 4'd7,
+    MapSyncAll   = 4'd8
   } map_op_e;
 
   typedef enum logic [2:0] {
@@ -639,9 +645,19 @@ package cbg_pkg;
   // cbg_meta_cache client port (64-byte lines)
   // ---------------------------------------------------------------------------
 
+  // McWriteBack writes back one line if it is dirty and McWriteBackAll every
+  // line dirty when the request is taken; each answers after the DRAM write
+  // responses, with error set if any of them failed
+  typedef enum logic [1:0] {
+    McRead         = 2'd0,
+    McWrite        = 2'd1,
+    McWriteBack    = 2'd2,
+    McWriteBackAll = 2'd3
+  } mc_op_e;
+
   typedef struct packed {
     logic [7:0] id;
-    logic       write;
+    mc_op_e     op;
     dram_addr_t addr;
     dom_t       domain;
     line_t      wdata;
@@ -649,7 +665,7 @@ package cbg_pkg;
 
   typedef struct packed {
     logic [7:0] id;
-    logic       write;
+    mc_op_e     op;
     logic       error;
     line_t      rdata;
   } mc_rsp_t;
@@ -708,6 +724,7 @@ package cbg_pkg;
     logic pin_failed;
     logic block_freed;
     logic msix_sent;
+    logic chunk_held;
   } stat_t;
 
   // ---------------------------------------------------------------------------

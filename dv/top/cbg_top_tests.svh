@@ -64,7 +64,12 @@ class cbg_top_tests;
       "perf_fairness": perf_fairness(0);
       "perf_fairness_domains": perf_fairness(1);
       "perf_read_isolation": perf_read_isolation();
-      default: $fatal(1, "test: unknown test %s", name);
+      default: begin
+        bit found;
+        run_error_test(name, found);
+        if (!found) run_qos_test(name, found);
+        if (!found) $fatal(1, "test: unknown test %s", name);
+      end
     endcase
   endtask
 
@@ -500,4 +505,6 @@ class cbg_top_tests;
   endtask
 
 `include "cbg_top_perf.svh"
+`include "cbg_top_error_tests.svh"
+`include "cbg_top_qos_tests.svh"
 endclass

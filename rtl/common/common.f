@@ -4,6 +4,7 @@ rtl/common/cbg_ram_1r1w.sv
 rtl/common/cbg_fifo_flop.sv
 rtl/common/cbg_fifo_ram.sv
 rtl/common/cbg_fifo.sv
+rtl/common/cbg_port_open.sv
 rtl/common/cbg_skid.sv
 rtl/common/cbg_rr_arb.sv
 rtl/common/cbg_host_axi_mux.sv

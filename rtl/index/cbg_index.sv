@@ -257,7 +257,7 @@ module cbg_index
       issue_req.id[IdWriteBit] = issue_is_write;
       issue_req.id[LineSelW-1:0] = issue_line;
       issue_req.domain = issue_ctx.domain;
-      issue_req.write = issue_is_write;
+      issue_req.op = issue_is_write ? McWrite : McRead;
       if (issue_is_write || (issue_ctx.op == IdxReadLoc) || (issue_ctx.op == IdxDelete)) begin
         if (issue_ctx.loc.kind == LocOverflow) begin
           issue_req.addr = overflow_base + DramAddrW'({issue_ctx.loc.slot, 6'b0});
@@ -324,7 +324,7 @@ module cbg_index
   assign resp_entry = entry_t'(resp_q.rdata[EntryW-1:0]);
   assign resp_ctx = slot_ctx[resp_id];
   assign resp_is_reload = resp_q.id[IdReloadBit];
-  assign resp_is_write = resp_q.write;
+  assign resp_is_write = resp_q.op == McWrite;
   assign resp_matches = resp_entry.valid && (resp_entry.domain == resp_ctx.domain) &&
       (resp_entry.digest == resp_ctx.digest);
 

@@ -230,7 +230,7 @@ module cbg_map_ref
     end else begin
       issue_req.id[IdSlotLsb+:OpIdW] = issue_id;
       issue_req.id[IdWriteBit] = issue_is_write;
-      issue_req.write = issue_is_write;
+      issue_req.op = issue_is_write ? McWrite : McRead;
       issue_req.addr = {issue_addr[DramAddrW-1:6], 6'b0};
       issue_req.domain = issue_ctx.domain;
       issue_req.wdata = slot_line[issue_id];
@@ -425,7 +425,7 @@ module cbg_map_ref
   always_comb begin
     release_vec = '0;
     if (write_issued) release_vec[issue_id] = 1'b1;
-    if (resp_for_slot && !resp_q.write && !modify_write) release_vec[resp_id] = 1'b1;
+    if (resp_for_slot && !(resp_q.op == McWrite) && !modify_write) release_vec[resp_id] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -451,7 +451,7 @@ module cbg_map_ref
 
       // Answers
       if (resp_for_slot) begin
-        if (resp_q.write) begin
+        if ((resp_q.op == McWrite)) begin
           slot_state[resp_id] <= SlotRespond;
         end else begin
           slot_state[resp_id] <= modify_write ? SlotWrite : SlotRespond;
@@ -476,7 +476,7 @@ module cbg_map_ref
       slot_ctx[issue_id].addr <= push_addr;
     end
 
-    if (resp_for_slot && !resp_q.write) begin
+    if (resp_for_slot && !(resp_q.op == McWrite)) begin
       slot_line[resp_id] <= modify_line;
       slot_result[resp_id] <= modify_result;
       slot_ctx[resp_id].loc <= modify_loc;
@@ -536,10 +536,10 @@ module cbg_map_ref
   else $error("response changed before it was taken");
 
   // Answers arrive only for requests in flight
-  assert property (@(posedge clk) disable iff (!rst_n) resp_for_slot && !resp_q.write |-> slot_state[
+  assert property (@(posedge clk) disable iff (!rst_n) resp_for_slot && !(resp_q.op == McWrite) |-> slot_state[
       resp_id] == SlotReadWait)
   else $error("read answer for a slot that did not read");
-  assert property (@(posedge clk) disable iff (!rst_n) resp_for_slot && resp_q.write |-> slot_state[
+  assert property (@(posedge clk) disable iff (!rst_n) resp_for_slot && (resp_q.op == McWrite) |-> slot_state[
       resp_id] == SlotWriteWait)
   else $error("write answer for a slot that did not write");
 

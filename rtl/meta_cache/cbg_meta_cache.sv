@@ -418,7 +418,7 @@ module cbg_meta_cache
           s0_op.op     = OpClient;
           s0_op.client = client[0];
           s0_op.id     = req[client].id;
-          s0_op.write  = req[client].write;
+          s0_op.write  = req[client].op == McWrite;
           s0_op.line   = req[client].addr[DramAddrW-1:OffsetW];
           s0_op.domain = req[client].domain;
           s0_wdata     = req[client].wdata;
@@ -869,7 +869,7 @@ module cbg_meta_cache
   always_comb begin
     rsp_data       = '0;
     rsp_data.id    = s5_result.id;
-    rsp_data.write = s5_result.write;
+    rsp_data.op = s5_result.write ? McWrite : McRead;
     rsp_data.error = s5_result.error;
     rsp_data.rdata = (s5_result.write || s5_result.error) ? '0 : data_rd_data;
     for (int client = 0; client < McNumClients; client++) begin

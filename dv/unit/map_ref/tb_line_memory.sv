@@ -49,8 +49,8 @@ module tb_line_memory
     entry.due = due;
     entry.rsp = '0;
     entry.rsp.id = request.id;
-    entry.rsp.write = request.write;
-    if (request.write) begin
+    entry.rsp.op = request.op;
+    if (request.op == McWrite) begin
       mem[line] = request.wdata;
       writes++;
     end else begin

@@ -218,7 +218,7 @@ module tb_map_ref;
   always @(posedge clk) begin
     if (rst_n && check_line_lock && mc_req_valid && mc_req_ready && !mc_req.id[7] &&
         mc_req.addr >= BlkBase && mc_req.addr < RingBase) begin
-      if (!mc_req.write) begin
+      if (mc_req.op != McWrite) begin
         if (line_open.exists(mc_req.addr) && line_open[mc_req.addr]) begin
           $error("line %h read again before its write", mc_req.addr);
           errors++;
@@ -232,11 +232,11 @@ module tb_map_ref;
 
   always @(posedge clk) begin
     if (trace && mc_req_valid && mc_req_ready) begin
-      $display("%0t mc id %h write %0d addr %h data %h", $time, mc_req.id, mc_req.write,
+      $display("%0t mc id %h write %0d addr %h data %h", $time, mc_req.id, mc_req.op == McWrite,
                mc_req.addr, mc_req.wdata[127:0]);
     end
     if (trace && mc_rsp_valid) begin
-      $display("%0t mc rsp id %h write %0d data %h", $time, mc_rsp.id, mc_rsp.write,
+      $display("%0t mc rsp id %h write %0d data %h", $time, mc_rsp.id, mc_rsp.op == McWrite,
                mc_rsp.rdata[127:0]);
     end
   end

@@ -170,10 +170,10 @@ module tb_meta_cache;
     longint  line;
     expect_t entry;
     line = longint'(req[client].addr >> 6);
-    entry.write = req[client].write;
+    entry.write = req[client].op == McWrite;
     entry.line = line;
     entry.error = poisoned(line);
-    if (req[client].write) begin
+    if (req[client].op == McWrite) begin
       if (poisoned(line)) $fatal(1, "write generated to a poisoned line");
       flat[line] = req[client].wdata;
       entry.data = '0;
@@ -202,7 +202,7 @@ module tb_meta_cache;
     outstanding[client][id] = 1'b0;
     outstanding_count[client]--;
     answered++;
-    if (rsp[client].write !== entry.write)
+    if ((rsp[client].op == McWrite) !== entry.write)
       $error("client %0d id %0d: write flag wrong", client, id);
     if (rsp[client].error !== entry.error) begin
       $error("client %0d id %0d line %0h: error %0b, expected %0b", client, id, entry.line,
@@ -227,7 +227,7 @@ module tb_meta_cache;
     write = ($urandom_range(99, 0) < write_percent) && !poisoned(line);
     req[client] = '0;
     req[client].id = 8'(next_id[client]);
-    req[client].write = write;
+    req[client].op = write ? McWrite : McRead;
     req[client].addr = dram_addr_t'(line << 6) | dram_addr_t'($urandom_range(63, 0));
     req[client].domain = dom_t'($urandom_range(Cfg.NumDomains - 1, 0));
     req[client].wdata = write ? random_line() : random_line();
