@@ -58,7 +58,7 @@ Range             Contents
 0x0000 - 0x004F   identification and global configuration
 0x0080 - 0x00E3   status, controls, events and the NVMe register shadows
 0x0100 - 0x01FF   mailbox
-0x0200 - 0x025F   statistics, 12 counters of 8 bytes
+0x0200 - 0x026F   statistics, 14 counters of 8 bytes
 0x0400 - 0x05FF   domain table, 0x20 bytes per domain
 0x0600 - 0x07FF   salted midstates, 0x20 bytes per domain, write-only
 0x0800 - 0x0FFF   namespace table, 0x40 bytes per namespace
@@ -129,7 +129,9 @@ SQ_COUNT may be read in the next access after SQ_COUNT_QID is written. A
 fetch error, a CQE write error or a DRAM error sets CSTS.CFS at once, because
 the host must see a fatal controller state without waiting for firmware.
 Firmware may clear CFS by writing CSTS, and an error event in the same cycle
-wins over that write.
+wins over that write. While CFS is set no SQ is fetched, as if
+GLB_CTRL.stop_fetch were set, and GLB_CTRL still reads back the value
+firmware wrote. Fetch resumes when CFS is cleared and stop_fetch is 0.
 
 Events
 ------
@@ -166,7 +168,12 @@ Offset  Register        Fields
 0x04    DOM_MSHR        mshr_cap (5:0)
 0x08    DOM_CT_UNIQUE   ct_seed_unique (19:0)
 0x0C    DOM_CT_DUP      ct_seed_dup (19:0)
+0x10    DOM_CT_WAITED   ct_seed_waited (19:0)
 ======  ==============  ============================================================
+
+A write to DOM_CT_UNIQUE, DOM_CT_DUP or DOM_CT_WAITED also restarts that
+class's constant-time running mean of the domain from the value written, as
+described in the specification's section on constant-time completion.
 
 Namespace table and token buckets
 ---------------------------------
@@ -240,29 +247,38 @@ GLB_CTRL.stop_fetch.
 Statistics
 ----------
 
-Counter i is 48 bits wide and counts the pulses of bit i of ``stat_t``. Its
-low word is at 0x200 + 8 i and its high word (bits 47:32 in 15:0) at
-0x204 + 8 i. Reading a low word latches the high half of that counter, and a
-following read of any high word returns the latched value, so firmware reads
-low then high and gets one consistent 48-bit count. Counters reset to 0 and
-wrap.
+Counter i is 48 bits wide. Counters 0 to 12 count the pulses of bit i of
+``stat_t``, and counter 13 adds up ``held_cycles``, the cycles for which each
+released chunk was held. The low word of counter i is at 0x200 + 8 i and its
+high word (bits 47:32 in 15:0) at 0x204 + 8 i. Reading a low word latches the
+high half of that counter, and a following read of any high word returns the
+latched value, so firmware reads low then high and gets one consistent 48-bit
+count. Counters reset to 0 and wrap. Writing a low or high word sets that half
+of the counter, which lets firmware clear a counter or preload it, and a
+write wins over a count in the same cycle.
 
 ==  ===================
 i   Counter
 ==  ===================
-0   msix_sent
-1   block_freed
-2   pin_failed
-3   capacity_exceeded
-4   media_error
-5   media_retry
-6   verify_mismatch
-7   chunk_zero
-8   chunk_duplicate
-9   chunk_unique
-10  cmd_error
-11  cmd_done
+0   chunk_held
+1   msix_sent
+2   block_freed
+3   pin_failed
+4   capacity_exceeded
+5   media_error
+6   media_retry
+7   verify_mismatch
+8   chunk_zero
+9   chunk_duplicate
+10  chunk_unique
+11  cmd_error
+12  cmd_done
+13  held_cycles
 ==  ===================
+
+The header and the register package name these indices too, from
+``CBG_STAT_CHUNK_HELD`` (``StatChunkHeld``) to ``CBG_STAT_HELD_CYCLES``
+(``StatHeldCycles``).
 
 Mailbox
 -------

@@ -727,6 +727,9 @@ package cbg_pkg;
     logic chunk_held;
   } stat_t;
 
+  // Cycles that constant-time holds added, counted alongside stat_t
+  localparam int unsigned HeldW = SpanW + 4;
+
   // ---------------------------------------------------------------------------
   // Card DRAM AXI4 channels (32-byte beats, a 64-byte line is a 2-beat INCR burst)
   // ---------------------------------------------------------------------------

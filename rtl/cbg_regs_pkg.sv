@@ -112,6 +112,20 @@ package cbg_regs_pkg;
   // Statistics, counter i at CsrStat + 8i, low word first
   localparam reg_addr_t CsrStat = 16'h0200;
   localparam int unsigned StatStride = 8;
+  localparam int unsigned StatChunkHeld = 0;
+  localparam int unsigned StatMsixSent = 1;
+  localparam int unsigned StatBlockFreed = 2;
+  localparam int unsigned StatPinFailed = 3;
+  localparam int unsigned StatCapacityExceeded = 4;
+  localparam int unsigned StatMediaError = 5;
+  localparam int unsigned StatMediaRetry = 6;
+  localparam int unsigned StatVerifyMismatch = 7;
+  localparam int unsigned StatChunkZero = 8;
+  localparam int unsigned StatChunkDuplicate = 9;
+  localparam int unsigned StatChunkUnique = 10;
+  localparam int unsigned StatCmdError = 11;
+  localparam int unsigned StatCmdDone = 12;
+  localparam int unsigned StatHeldCycles = 13;
 
   // Per-domain table
   localparam reg_addr_t CsrDom = 16'h0400;
@@ -120,6 +134,7 @@ package cbg_regs_pkg;
   localparam reg_addr_t DomMshr = 16'h0004;
   localparam reg_addr_t DomCtUnique = 16'h0008;
   localparam reg_addr_t DomCtDup = 16'h000C;
+  localparam reg_addr_t DomCtWaited = 16'h0010;
 
   // Salted midstates, word w of domain d
   localparam reg_addr_t CsrMidstate = 16'h0600;

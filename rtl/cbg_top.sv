@@ -151,6 +151,10 @@ module cbg_top
   glb_cfg_t glb_cfg;
   ns_cfg_t ns_cfg[Cfg.NumNs];
   dom_cfg_t dom_cfg[Cfg.NumDomains];
+  logic ct_seed_valid;
+  dom_t ct_seed_domain;
+  ct_class_e ct_seed_class;
+  logic [HeldW-1:0] held_cycles;
 
   logic tbl_wr_valid;
   tbl_wr_t tbl_wr;
@@ -442,6 +446,9 @@ module cbg_top
       .glb_cfg(glb_cfg),
       .ns_cfg(ns_cfg),
       .dom_cfg(dom_cfg),
+      .ct_seed_valid(ct_seed_valid),
+      .ct_seed_domain(ct_seed_domain),
+      .ct_seed_class(ct_seed_class),
       .admin_sqe_valid(admin_sqe_valid),
       .admin_sqe_ready(admin_sqe_ready),
       .admin_sqe(admin_sqe),
@@ -481,7 +488,8 @@ module cbg_top
       .ring_head(ring_head),
       .ring_tail(ring_tail),
       .events(all_events),
-      .stats(all_stats)
+      .stats(all_stats),
+      .held_cycles(held_cycles)
   );
 
   cbg_sq_fetch #(
@@ -904,6 +912,9 @@ module cbg_top
       .clk(clk),
       .rst_n(rst_n),
       .dom_cfg(dom_cfg),
+      .ct_seed_valid(ct_seed_valid),
+      .ct_seed_domain(ct_seed_domain),
+      .ct_seed_class(ct_seed_class),
       .cq_db_valid(cq_db_valid),
       .cq_db(cq_db),
       .tbl_wr_valid(tbl_wr_valid),
@@ -939,7 +950,8 @@ module cbg_top
       .msix_vector(msix_vector),
       .cq_idle(cq_idle),
       .events(cq_post_events),
-      .stats(cq_post_stats)
+      .stats(cq_post_stats),
+      .held_cycles(held_cycles)
   );
 
   // ---------------------------------------------------------------------------

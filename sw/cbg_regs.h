@@ -107,6 +107,20 @@
 /* Statistics, counter i at CsrStat + 8i, low word first */
 #define CBG_CSR_STAT                     0x0200u
 #define CBG_STAT_STRIDE                  8u
+#define CBG_STAT_CHUNK_HELD              0u
+#define CBG_STAT_MSIX_SENT               1u
+#define CBG_STAT_BLOCK_FREED             2u
+#define CBG_STAT_PIN_FAILED              3u
+#define CBG_STAT_CAPACITY_EXCEEDED       4u
+#define CBG_STAT_MEDIA_ERROR             5u
+#define CBG_STAT_MEDIA_RETRY             6u
+#define CBG_STAT_VERIFY_MISMATCH         7u
+#define CBG_STAT_CHUNK_ZERO              8u
+#define CBG_STAT_CHUNK_DUPLICATE         9u
+#define CBG_STAT_CHUNK_UNIQUE            10u
+#define CBG_STAT_CMD_ERROR               11u
+#define CBG_STAT_CMD_DONE                12u
+#define CBG_STAT_HELD_CYCLES             13u
 
 /* Per-domain table */
 #define CBG_CSR_DOM                      0x0400u
@@ -115,6 +129,7 @@
 #define CBG_DOM_MSHR                     0x0004u
 #define CBG_DOM_CT_UNIQUE                0x0008u
 #define CBG_DOM_CT_DUP                   0x000Cu
+#define CBG_DOM_CT_WAITED                0x0010u
 
 /* Salted midstates, word w of domain d */
 #define CBG_CSR_MIDSTATE                 0x0600u

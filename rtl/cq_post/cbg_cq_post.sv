@@ -1,7 +1,8 @@
-// Command completion. Every command slot has a record that counts its task
-// results until the command is finished, then its CQE waits on its own CQ's
-// list, is written to host memory and frees the slot once the write response
-// is back. Interrupts follow the write responses, coalesced per CQ.
+// Command completion. Task results of constant-time commands may first be
+// held, then every command slot has a record that counts its task results
+// until the command is finished. Its CQE waits on its own CQ's list, is
+// written to host memory and frees the slot once the write response is back.
+// Interrupts follow the write responses, coalesced per MSI-X vector.
 module cbg_cq_post
   import cbg_pkg::*;
 #(
@@ -21,6 +22,9 @@ module cbg_cq_post
     input logic clk,
     input logic rst_n,
     input dom_cfg_t dom_cfg[Cfg.NumDomains],
+    input logic ct_seed_valid,
+    input dom_t ct_seed_domain,
+    input ct_class_e ct_seed_class,
     input logic cq_db_valid,
     input doorbell_t cq_db,
     input logic tbl_wr_valid,
@@ -56,7 +60,8 @@ module cbg_cq_post
     output logic [VectorW-1:0] msix_vector,
     output logic cq_idle,
     output event_t events,
-    output stat_t stats
+    output stat_t stats,
+    output logic [HeldW-1:0] held_cycles
 );
 
   typedef struct packed {
@@ -75,6 +80,13 @@ module cbg_cq_post
   completion_t                     completion;
   logic                            written_valid;
   qid_t                            written_cqid;
+  logic                            rewritten_valid;
+  qid_t                            rewritten_cqid;
+  logic                            result_valid;
+  logic                            result_ready;
+  task_done_t                      result;
+  logic                            held_valid;
+  logic                            hold_busy;
   logic        [Cfg.NumQueues-1:0] irq_enabled;
   logic        [      VectorW-1:0] vector           [Cfg.NumQueues];
   logic        [              7:0] coalesce_count   [Cfg.NumQueues];
@@ -87,9 +99,26 @@ module cbg_cq_post
   logic                            queue_busy;
   logic        [          SlotW:0] open_count;
 
-  // Constant-time holds are not applied yet, so the domain table is unused
-  logic                            unused_dom_cfg;
-  assign unused_dom_cfg = ^{dom_cfg[0]};
+  cbg_cq_post_hold #(
+      .Cfg(Cfg),
+      .task_done_t(task_done_t)
+  ) u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dom_cfg(dom_cfg),
+      .ct_seed_valid(ct_seed_valid),
+      .ct_seed_domain(ct_seed_domain),
+      .ct_seed_class(ct_seed_class),
+      .in_valid(task_done_valid),
+      .in_ready(task_done_ready),
+      .in_data(task_done),
+      .out_valid(result_valid),
+      .out_ready(result_ready),
+      .out_data(result),
+      .held_valid(held_valid),
+      .held_cycles(held_cycles),
+      .busy(hold_busy)
+  );
 
   cbg_cq_post_record #(
       .Cfg(Cfg),
@@ -107,9 +136,9 @@ module cbg_cq_post
       .cmd_split_valid(cmd_split_valid),
       .cmd_split_ready(cmd_split_ready),
       .cmd_split(cmd_split),
-      .task_done_valid(task_done_valid),
-      .task_done_ready(task_done_ready),
-      .task_done(task_done),
+      .task_done_valid(result_valid),
+      .task_done_ready(result_ready),
+      .task_done(result),
       .admin_cpl_valid(admin_cpl_valid),
       .admin_cpl_ready(admin_cpl_ready),
       .admin_cpl(admin_cpl),
@@ -153,6 +182,8 @@ module cbg_cq_post
       .host_b(host_b),
       .written_valid(written_valid),
       .written_cqid(written_cqid),
+      .rewritten_valid(rewritten_valid),
+      .rewritten_cqid(rewritten_cqid),
       .irq_enabled(irq_enabled),
       .vector(vector),
       .coalesce_count(coalesce_count),
@@ -171,6 +202,8 @@ module cbg_cq_post
       .rst_n(rst_n),
       .written_valid(written_valid),
       .written_cqid(written_cqid),
+      .rewritten_valid(rewritten_valid),
+      .rewritten_cqid(rewritten_cqid),
       .irq_enabled(irq_enabled),
       .vector(vector),
       .coalesce_count(coalesce_count),
@@ -193,7 +226,7 @@ module cbg_cq_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cq_idle <= 1'b1;
-    else cq_idle <= open_count == '0 && !queue_busy && !cmd_open_valid;
+    else cq_idle <= open_count == '0 && !queue_busy && !hold_busy && !cmd_open_valid;
   end
 
   always_comb begin
@@ -204,6 +237,7 @@ module cbg_cq_post
     stats.cmd_done = cmd_done;
     stats.cmd_error = cmd_error;
     stats.msix_sent = msix_sent;
+    stats.chunk_held = held_valid;
   end
 
 `ifndef SYNTHESIS

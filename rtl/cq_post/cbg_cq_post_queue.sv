@@ -41,6 +41,8 @@ module cbg_cq_post_queue
     input  haxi_b_t                          host_b,
     output logic                             written_valid,
     output qid_t                             written_cqid,
+    output logic                             rewritten_valid,
+    output qid_t                             rewritten_cqid,
     output logic         [Cfg.NumQueues-1:0] irq_enabled,
     output logic         [      VectorW-1:0] vector           [Cfg.NumQueues],
     output logic         [              7:0] coalesce_count   [Cfg.NumQueues],
@@ -56,6 +58,10 @@ module cbg_cq_post_queue
   localparam int unsigned CqIndexW = $clog2(NumCq);
   localparam int unsigned SlotIndexW = $clog2(Cfg.NumSlots);
   localparam int unsigned CreditW = $clog2(WritesOutstanding + 1);
+
+  // Arrays indexed by a queue number are padded to a power of two, so that no
+  // read passes their end; the padding entries are constants.
+  localparam int unsigned NumIndex = 1 << CqIndexW;
 
   typedef struct packed {
     qid_t        sqid;
@@ -80,14 +86,14 @@ module cbg_cq_post_queue
   // Queue table
   // ---------------------------------------------------------------------------
 
-  logic  [NumCq-1:0] enabled;
-  qptr_t             size       [NumCq];
-  qptr_t             tail       [NumCq];
-  qptr_t             head       [NumCq];
-  logic  [NumCq-1:0] phase;
-  logic  [     31:0] staged_word[    3];
-  logic              table_last;
-  logic              table_hit;
+  logic  [NumIndex-1:0] enabled;
+  qptr_t                size       [NumIndex];
+  qptr_t                tail       [NumIndex];
+  qptr_t                head       [NumIndex];
+  logic  [NumIndex-1:0] phase;
+  logic  [        31:0] staged_word[       3];
+  logic                 table_last;
+  logic                 table_hit;
 
   assign table_hit  = tbl_wr_valid && tbl_wr.table_id == TblCq && 32'(tbl_wr.index) < NumCq;
   assign table_last = table_hit && tbl_wr.word == 4'd3;
@@ -132,8 +138,7 @@ module cbg_cq_post_queue
 
   assign doorbell_head = head[CqIndexW'(cq_db.qid)];
   assign doorbell_size = size[CqIndexW'(cq_db.qid)];
-  assign doorbell_ok = 32'(cq_db.qid) < NumCq && enabled[CqIndexW'(cq_db.qid)] &&
-      cq_db.value <= doorbell_size;
+  assign doorbell_ok = enabled[CqIndexW'(cq_db.qid)] && cq_db.value <= doorbell_size;
   assign doorbell_count = (cq_db.value >= doorbell_head) ? cq_db.value - doorbell_head :
       cq_db.value - doorbell_head + doorbell_size + qptr_t'(1);
 
@@ -167,9 +172,9 @@ module cbg_cq_post_queue
   // Completion lists
   // ---------------------------------------------------------------------------
 
-  logic  [   NumCq-1:0] list_valid;
-  slot_t                list_head    [NumCq];
-  slot_t                list_tail    [NumCq];
+  logic  [NumIndex-1:0] list_valid;
+  slot_t                list_head    [NumIndex];
+  slot_t                list_tail    [NumIndex];
   logic                 append;
   logic                 discard_free;
   logic  [CqIndexW-1:0] append_cq;
@@ -196,8 +201,8 @@ module cbg_cq_post_queue
   // CQE build
   // ---------------------------------------------------------------------------
 
-  logic [   NumCq-1:0] room;
-  logic [   NumCq-1:0] picking;
+  logic [NumIndex-1:0] room;
+  logic [NumIndex-1:0] picking;
   logic [   NumCq-1:0] post_request;
   logic                pick_valid;
   logic [   NumCq-1:0] pick;
@@ -207,7 +212,7 @@ module cbg_cq_post_queue
   logic                b_fire;
 
   assign credit_ok = 32'(in_flight) < WritesOutstanding;
-  assign post_request = list_valid & room & ~picking & enabled & {NumCq{credit_ok}};
+  assign post_request = NumCq'(list_valid & room & ~picking & enabled) & {NumCq{credit_ok}};
 
   cbg_rr_arb #(
       .Requesters(NumCq)
@@ -305,76 +310,100 @@ module cbg_cq_post_queue
   end
 
   // List, tail and room per CQ
-  for (genvar cq = 0; cq < NumCq; cq++) begin : g_cq
-    logic  appending;
-    logic  popping;
-    logic  picked;
-    qptr_t tail_next;
+  for (genvar cq = 0; cq < NumIndex; cq++) begin : g_cq
+    if (cq >= NumCq) begin : g_unused
+      assign enabled[cq] = 1'b0;
+      assign size[cq] = '0;
+      assign tail[cq] = '0;
+      assign head[cq] = '0;
+      assign phase[cq] = 1'b0;
+      assign list_valid[cq] = 1'b0;
+      assign list_head[cq] = '0;
+      assign list_tail[cq] = '0;
+      assign room[cq] = 1'b0;
+      assign picking[cq] = 1'b0;
+    end else begin : g_used
+      logic  appending;
+      logic  popping;
+      logic  picked;
+      qptr_t tail_next;
 
-    assign appending = append && 32'(append_cq) == cq;
-    assign popping = build_valid && 32'(build_cq) == cq;
-    assign picked = pick_valid && pick[cq];
-    assign tail_next = (tail[cq] == size[cq]) ? '0 : tail[cq] + qptr_t'(1);
+      assign appending = append && 32'(append_cq) == cq;
+      assign popping = build_valid && 32'(build_cq) == cq;
+      assign picked = pick_valid && pick[cq];
+      assign tail_next = (tail[cq] == size[cq]) ? '0 : tail[cq] + qptr_t'(1);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        list_valid[cq] <= 1'b0;
-        list_head[cq]  <= '0;
-        list_tail[cq]  <= '0;
-      end else begin
-        if (popping && list_tail[cq] == build_slot) begin
-          list_valid[cq] <= appending;
-          list_head[cq]  <= completion.slot;
-        end else if (popping) begin
-          list_head[cq] <= next_slot;
-        end else if (appending && !list_valid[cq]) begin
-          list_valid[cq] <= 1'b1;
-          list_head[cq]  <= completion.slot;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          list_valid[cq] <= 1'b0;
+          list_head[cq]  <= '0;
+          list_tail[cq]  <= '0;
+        end else begin
+          if (popping && list_tail[cq] == build_slot) begin
+            list_valid[cq] <= appending;
+            list_head[cq]  <= completion.slot;
+          end else if (popping) begin
+            list_head[cq] <= next_slot;
+          end else if (appending && !list_valid[cq]) begin
+            list_valid[cq] <= 1'b1;
+            list_head[cq]  <= completion.slot;
+          end
+          if (appending) list_tail[cq] <= completion.slot;
         end
-        if (appending) list_tail[cq] <= completion.slot;
       end
-    end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        picking[cq] <= 1'b0;
-        room[cq] <= 1'b0;
-      end else begin
-        picking[cq] <= picked;
-        room[cq] <= tail_next != head[cq];
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          picking[cq] <= 1'b0;
+          room[cq] <= 1'b0;
+        end else begin
+          picking[cq] <= picked;
+          room[cq] <= tail_next != head[cq];
+        end
       end
-    end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        enabled[cq] <= 1'b0;
-        irq_enabled[cq] <= 1'b0;
-        size[cq] <= '0;
-        vector[cq] <= '0;
-        coalesce_count[cq] <= '0;
-        coalesce_time[cq] <= '0;
-        tail[cq] <= '0;
-        head[cq] <= '0;
-        phase[cq] <= 1'b1;
-      end else if (table_last && 32'(tbl_wr.index) == cq) begin
-        enabled[cq] <= tbl_wr.data[0];
-        irq_enabled[cq] <= tbl_wr.data[1];
-        coalesce_count[cq] <= tbl_wr.data[15:8];
-        coalesce_time[cq] <= tbl_wr.data[23:16];
-        size[cq] <= staged_word[2][QSizeW-1:0];
-        vector[cq] <= staged_word[2][16+:VectorW];
-        if (tbl_wr.data[0] && !enabled[cq]) begin
-          tail[cq]  <= '0;
-          head[cq]  <= '0;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          enabled[cq] <= 1'b0;
+          irq_enabled[cq] <= 1'b0;
+          size[cq] <= '0;
+          vector[cq] <= '0;
+          coalesce_count[cq] <= '0;
+          coalesce_time[cq] <= '0;
+          tail[cq] <= '0;
+          head[cq] <= '0;
           phase[cq] <= 1'b1;
+        end else if (table_last && 32'(tbl_wr.index) == cq) begin
+          enabled[cq] <= tbl_wr.data[0];
+          irq_enabled[cq] <= tbl_wr.data[1];
+          coalesce_count[cq] <= tbl_wr.data[15:8];
+          coalesce_time[cq] <= tbl_wr.data[23:16];
+          size[cq] <= staged_word[2][QSizeW-1:0];
+          vector[cq] <= staged_word[2][16+:VectorW];
+          if (tbl_wr.data[0] && !enabled[cq]) begin
+            tail[cq]  <= '0;
+            head[cq]  <= '0;
+            phase[cq] <= 1'b1;
+          end
+        end else begin
+          if (picked) begin
+            tail[cq] <= tail_next;
+            if (tail[cq] == size[cq]) phase[cq] <= !phase[cq];
+          end
+          if (cq_db_valid && doorbell_ok && 32'(cq_db.qid) == cq) head[cq] <= cq_db.value;
         end
-      end else begin
-        if (picked) begin
-          tail[cq] <= tail_next;
-          if (tail[cq] == size[cq]) phase[cq] <= !phase[cq];
-        end
-        if (cq_db_valid && doorbell_ok && 32'(cq_db.qid) == cq) head[cq] <= cq_db.value;
       end
+    end
+  end
+
+  // A rewritten CQ entry flushes the interrupt state counted under the CQ
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewritten_valid <= 1'b0;
+      rewritten_cqid  <= '0;
+    end else begin
+      rewritten_valid <= table_last;
+      rewritten_cqid  <= qid_t'(tbl_wr.index);
     end
   end
 
@@ -398,11 +427,21 @@ module cbg_cq_post_queue
   logic           [$clog2(WritesOutstanding+1)-1:0] unused_write_count;
   logic           [$clog2(WritesOutstanding+1)-1:0] unused_pending_count;
 
+  qptr_t                                            sq_head_padded       [NumIndex];
+
+  for (genvar sq = 0; sq < NumIndex; sq++) begin : g_sq_head
+    if (sq < NumCq) begin : g_used
+      assign sq_head_padded[sq] = sq_head[sq];
+    end else begin : g_unused
+      assign sq_head_padded[sq] = '0;
+    end
+  end
+
   always_comb begin
     build_write.addr = base_read_data + (host_addr_t'(build_tail) << 4);
     build_write.cqe = '0;
     build_write.cqe.dw0 = payload.dw0;
-    build_write.cqe.sqhd = sq_head[payload.sqid];
+    build_write.cqe.sqhd = sq_head_padded[CqIndexW'(payload.sqid)];
     build_write.cqe.sqid = 16'(payload.sqid);
     build_write.cqe.cid = payload.cid;
     build_write.cqe.phase = build_phase;

@@ -137,7 +137,7 @@ module cbg_cq_post_record
       .out_data(admin_head)
   );
 
-  // Results pass unheld, so the tag and the constant-time fields go unused
+  // Holds are applied ahead of this module, so these fields go unused here
   logic unused_done_fields;
   assign unused_done_fields = ^{
     done_head.tag,

@@ -1,3 +1,4 @@
+rtl/cq_post/cbg_cq_post_hold.sv
 rtl/cq_post/cbg_cq_post_record.sv
 rtl/cq_post/cbg_cq_post_queue.sv
 rtl/cq_post/cbg_cq_post_irq.sv

@@ -65,6 +65,9 @@ module cbg_qos
     output glb_cfg_t glb_cfg,
     output ns_cfg_t ns_cfg[Cfg.NumNs],
     output dom_cfg_t dom_cfg[Cfg.NumDomains],
+    output logic ct_seed_valid,
+    output dom_t ct_seed_domain,
+    output ct_class_e ct_seed_class,
     input logic admin_sqe_valid,
     output logic admin_sqe_ready,
     input admin_sqe_t admin_sqe,
@@ -104,10 +107,15 @@ module cbg_qos
     input block_t ring_head,
     input block_t ring_tail,
     input event_t events,
-    input stat_t stats
+    input stat_t stats,
+    input logic [HeldW-1:0] held_cycles
 );
 
+  // Counter i counts bit i of stat_t, and the one after them adds up held_cycles
   localparam int unsigned NumStats = $bits(stat_t);
+  localparam int unsigned HeldCounter = NumStats;
+  localparam int unsigned NumCounters = NumStats + 1;
+  localparam int unsigned CounterIndexW = 4;
   localparam int unsigned StatW = 48;
 
   // Byte strobes are ignored because firmware and host write whole dwords
@@ -177,13 +185,13 @@ module cbg_qos
   logic [15:0] read_addr;
   logic [31:0] read_data;
 
-  // The slave opens one cycle after reset so that no access lands in reset
   logic        active;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) active <= 1'b0;
-    else active <= 1'b1;
-  end
+  cbg_port_open u_open (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .open (active)
+  );
 
   assign s_mgmt_awready = active && s_mgmt_awvalid && s_mgmt_wvalid &&
       (!s_mgmt_bvalid || s_mgmt_bready);
@@ -230,14 +238,21 @@ module cbg_qos
   // Global configuration and controls
   // ---------------------------------------------------------------------------
 
-  logic [EventBits-1:0] event_flags;
-  logic [EventBits-1:0] event_enable;
-  logic                 sqe_pending;
-  logic                 dma_done_set;
+  logic     [EventBits-1:0] event_flags;
+  logic     [EventBits-1:0] event_enable;
+  logic                     sqe_pending;
+  logic                     dma_done_set;
+  glb_cfg_t                 glb_setting;
+
+  // Fetch also stops while CSTS.CFS is set. GLB_CTRL reads back firmware's bit.
+  always_comb begin
+    glb_cfg = glb_setting;
+    glb_cfg.stop_fetch = glb_setting.stop_fetch || csts_cfs;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      glb_cfg <= '0;
+      glb_setting <= '0;
       sq_count_qid <= '0;
       clean_req <= 1'b0;
       ring_load_valid <= 1'b0;
@@ -252,35 +267,35 @@ module cbg_qos
       if (write_fire) begin
         case (write_addr)
           CsrGlbCtrl: begin
-            glb_cfg.enable <= write_data[0];
-            glb_cfg.stop_fetch <= write_data[1];
-            glb_cfg.arb_mode <= arb_mode_e'(write_data[2]);
-            glb_cfg.arb_burst_log2 <= write_data[6:4];
-            glb_cfg.mdts_log2 <= write_data[11:8];
+            glb_setting.enable <= write_data[0];
+            glb_setting.stop_fetch <= write_data[1];
+            glb_setting.arb_mode <= arb_mode_e'(write_data[2]);
+            glb_setting.arb_burst_log2 <= write_data[6:4];
+            glb_setting.mdts_log2 <= write_data[11:8];
           end
           CsrGlbWrr: begin
-            glb_cfg.wrr_high <= write_data[7:0];
-            glb_cfg.wrr_medium <= write_data[15:8];
-            glb_cfg.wrr_low <= write_data[23:16];
+            glb_setting.wrr_high <= write_data[7:0];
+            glb_setting.wrr_medium <= write_data[15:8];
+            glb_setting.wrr_low <= write_data[23:16];
           end
-          CsrIndexBaseLo: glb_cfg.index_base[31:0] <= write_data;
-          CsrIndexBaseHi: glb_cfg.index_base[DramAddrW-1:32] <= write_data[DramAddrW-33:0];
-          CsrIndexBuckets: glb_cfg.index_log2_buckets <= write_data[4:0];
-          CsrBlkTableLo: glb_cfg.blk_table_base[31:0] <= write_data;
-          CsrBlkTableHi: glb_cfg.blk_table_base[DramAddrW-1:32] <= write_data[DramAddrW-33:0];
-          CsrBlkCountLo: glb_cfg.blk_count[31:0] <= write_data;
-          CsrBlkCountHi: glb_cfg.blk_count[BlockW-1:32] <= write_data[BlockW-33:0];
-          CsrRingBaseLo: glb_cfg.ring_base[31:0] <= write_data;
-          CsrRingBaseHi: glb_cfg.ring_base[DramAddrW-1:32] <= write_data[DramAddrW-33:0];
-          CsrRingEntriesLo: glb_cfg.ring_entries[31:0] <= write_data;
-          CsrRingEntriesHi: glb_cfg.ring_entries[BlockW-1:32] <= write_data[BlockW-33:0];
+          CsrIndexBaseLo: glb_setting.index_base[31:0] <= write_data;
+          CsrIndexBaseHi: glb_setting.index_base[DramAddrW-1:32] <= write_data[DramAddrW-33:0];
+          CsrIndexBuckets: glb_setting.index_log2_buckets <= write_data[4:0];
+          CsrBlkTableLo: glb_setting.blk_table_base[31:0] <= write_data;
+          CsrBlkTableHi: glb_setting.blk_table_base[DramAddrW-1:32] <= write_data[DramAddrW-33:0];
+          CsrBlkCountLo: glb_setting.blk_count[31:0] <= write_data;
+          CsrBlkCountHi: glb_setting.blk_count[BlockW-1:32] <= write_data[BlockW-33:0];
+          CsrRingBaseLo: glb_setting.ring_base[31:0] <= write_data;
+          CsrRingBaseHi: glb_setting.ring_base[DramAddrW-1:32] <= write_data[DramAddrW-33:0];
+          CsrRingEntriesLo: glb_setting.ring_entries[31:0] <= write_data;
+          CsrRingEntriesHi: glb_setting.ring_entries[BlockW-1:32] <= write_data[BlockW-33:0];
           CsrSlotPool: begin
-            glb_cfg.admin_reserve <= write_data[SlotW-1:0];
-            glb_cfg.shared_slots  <= write_data[16+:SlotW];
+            glb_setting.admin_reserve <= write_data[SlotW-1:0];
+            glb_setting.shared_slots  <= write_data[16+:SlotW];
           end
           CsrSharedPool: begin
-            glb_cfg.shared_tags <= write_data[TagW:0];
-            glb_cfg.shared_bufs <= write_data[16+:BufW+1];
+            glb_setting.shared_tags <= write_data[TagW:0];
+            glb_setting.shared_bufs <= write_data[16+:BufW+1];
           end
           CsrSqCountQid: sq_count_qid <= write_data[QidW-1:0];
           CsrRingLoadHeadLo: ring_load_head[31:0] <= write_data;
@@ -409,9 +424,26 @@ module cbg_qos
           DomMshr[4:0]: dom_cfg[dom].mshr_cap <= write_data[5:0];
           DomCtUnique[4:0]: dom_cfg[dom].ct_seed_unique <= write_data[SpanW-1:0];
           DomCtDup[4:0]: dom_cfg[dom].ct_seed_dup <= write_data[SpanW-1:0];
+          DomCtWaited[4:0]: dom_cfg[dom].ct_seed_waited <= write_data[SpanW-1:0];
           default: ;
         endcase
       end
+    end
+  end
+
+  // A seed write restarts its running mean in cbg_cq_post
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_seed_valid  <= 1'b0;
+      ct_seed_domain <= '0;
+      ct_seed_class  <= CtNone;
+    end else begin
+      ct_seed_valid <= write_dom && 32'(write_dom_index) < Cfg.NumDomains &&
+          (write_dom_reg == DomCtUnique[4:0] || write_dom_reg == DomCtDup[4:0] ||
+           write_dom_reg == DomCtWaited[4:0]);
+      ct_seed_domain <= dom_t'(write_dom_index);
+      ct_seed_class <= (write_dom_reg == DomCtUnique[4:0]) ? CtUnique :
+          (write_dom_reg == DomCtDup[4:0]) ? CtDuplicate : CtDupWaited;
     end
   end
 
@@ -508,13 +540,39 @@ module cbg_qos
   // Statistics
   // ---------------------------------------------------------------------------
 
-  logic [StatW-1:0] stat_count[NumStats];
-  logic [     15:0] stat_high;
+  // The counter array is padded to a power of two, so that no read passes
+  // its end; the padding entries are constants.
+  logic [        StatW-1:0] stat_count       [1 << CounterIndexW];
+  logic [             15:0] stat_high;
+  logic                     write_stat;
+  logic [CounterIndexW-1:0] write_stat_index;
 
-  for (genvar stat = 0; stat < NumStats; stat++) begin : g_stat
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) stat_count[stat] <= '0;
-      else if (stats[stat]) stat_count[stat] <= stat_count[stat] + StatW'(1);
+  assign write_stat = write_fire && (write_addr[15:7] == CsrStat[15:7]);
+  assign write_stat_index = write_addr[6:3];
+
+  // Firmware may clear or preload a counter, and its write wins over a count
+  for (genvar stat = 0; stat < (1 << CounterIndexW); stat++) begin : g_stat
+    if (stat < NumCounters) begin : g_used
+      logic [StatW-1:0] increment;
+
+      if (stat == HeldCounter) begin : g_held
+        assign increment = StatW'(held_cycles);
+      end else begin : g_pulse
+        assign increment = StatW'(stats[stat]);
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stat_count[stat] <= '0;
+        end else if (write_stat && 32'(write_stat_index) == stat) begin
+          if (write_addr[2]) stat_count[stat][StatW-1:32] <= write_data[StatW-33:0];
+          else stat_count[stat][31:0] <= write_data;
+        end else begin
+          stat_count[stat] <= stat_count[stat] + increment;
+        end
+      end
+    end else begin : g_unused
+      assign stat_count[stat] = '0;
     end
   end
 
@@ -539,7 +597,7 @@ module cbg_qos
     cache_idle, backend_idle, sha_idle, cq_idle, dma_idle, tasks_idle, slots_idle
   };
   assign read_stat_low = (read_addr[15:7] == CsrStat[15:7]) && !read_addr[2] &&
-      (32'(read_stat_index) < NumStats);
+      (32'(read_stat_index) < NumCounters);
 
   always_comb begin
     read_data = '0;
@@ -587,11 +645,12 @@ module cbg_qos
           DomMshr[4:0]: read_data = 32'(read_dom.mshr_cap);
           DomCtUnique[4:0]: read_data = 32'(read_dom.ct_seed_unique);
           DomCtDup[4:0]: read_data = 32'(read_dom.ct_seed_dup);
+          DomCtWaited[4:0]: read_data = 32'(read_dom.ct_seed_waited);
           default: ;
         endcase
       end
     end else if (read_addr[15:7] == CsrStat[15:7]) begin
-      if (32'(read_stat_index) < NumStats) begin
+      if (32'(read_stat_index) < NumCounters) begin
         read_data = read_addr[2] ? 32'(stat_high) : stat_count[read_stat_index][31:0];
       end
     end else if (read_addr[15:8] == CsrMboxStatus[15:8]) begin
@@ -605,28 +664,29 @@ module cbg_qos
         CsrGlbCtrl:
         read_data = {
           20'b0,
-          glb_cfg.mdts_log2,
+          glb_setting.mdts_log2,
           1'b0,
-          glb_cfg.arb_burst_log2,
+          glb_setting.arb_burst_log2,
           1'b0,
-          glb_cfg.arb_mode,
-          glb_cfg.stop_fetch,
-          glb_cfg.enable
+          glb_setting.arb_mode,
+          glb_setting.stop_fetch,
+          glb_setting.enable
         };
-        CsrGlbWrr: read_data = {8'b0, glb_cfg.wrr_low, glb_cfg.wrr_medium, glb_cfg.wrr_high};
-        CsrIndexBaseLo: read_data = glb_cfg.index_base[31:0];
-        CsrIndexBaseHi: read_data = 32'(glb_cfg.index_base[DramAddrW-1:32]);
-        CsrIndexBuckets: read_data = 32'(glb_cfg.index_log2_buckets);
-        CsrBlkTableLo: read_data = glb_cfg.blk_table_base[31:0];
-        CsrBlkTableHi: read_data = 32'(glb_cfg.blk_table_base[DramAddrW-1:32]);
-        CsrBlkCountLo: read_data = glb_cfg.blk_count[31:0];
-        CsrBlkCountHi: read_data = 32'(glb_cfg.blk_count[BlockW-1:32]);
-        CsrRingBaseLo: read_data = glb_cfg.ring_base[31:0];
-        CsrRingBaseHi: read_data = 32'(glb_cfg.ring_base[DramAddrW-1:32]);
-        CsrRingEntriesLo: read_data = glb_cfg.ring_entries[31:0];
-        CsrRingEntriesHi: read_data = 32'(glb_cfg.ring_entries[BlockW-1:32]);
-        CsrSlotPool: read_data = {6'b0, glb_cfg.shared_slots, 6'b0, glb_cfg.admin_reserve};
-        CsrSharedPool: read_data = {7'b0, glb_cfg.shared_bufs, 7'b0, glb_cfg.shared_tags};
+        CsrGlbWrr:
+        read_data = {8'b0, glb_setting.wrr_low, glb_setting.wrr_medium, glb_setting.wrr_high};
+        CsrIndexBaseLo: read_data = glb_setting.index_base[31:0];
+        CsrIndexBaseHi: read_data = 32'(glb_setting.index_base[DramAddrW-1:32]);
+        CsrIndexBuckets: read_data = 32'(glb_setting.index_log2_buckets);
+        CsrBlkTableLo: read_data = glb_setting.blk_table_base[31:0];
+        CsrBlkTableHi: read_data = 32'(glb_setting.blk_table_base[DramAddrW-1:32]);
+        CsrBlkCountLo: read_data = glb_setting.blk_count[31:0];
+        CsrBlkCountHi: read_data = 32'(glb_setting.blk_count[BlockW-1:32]);
+        CsrRingBaseLo: read_data = glb_setting.ring_base[31:0];
+        CsrRingBaseHi: read_data = 32'(glb_setting.ring_base[DramAddrW-1:32]);
+        CsrRingEntriesLo: read_data = glb_setting.ring_entries[31:0];
+        CsrRingEntriesHi: read_data = 32'(glb_setting.ring_entries[BlockW-1:32]);
+        CsrSlotPool: read_data = {6'b0, glb_setting.shared_slots, 6'b0, glb_setting.admin_reserve};
+        CsrSharedPool: read_data = {7'b0, glb_setting.shared_bufs, 7'b0, glb_setting.shared_tags};
         CsrStatus: read_data = {17'b0, idle_bits, 6'b0, clean_busy, &idle_bits};
         CsrSqCountQid: read_data = 32'(sq_count_qid);
         CsrSqCount: read_data = 32'(sq_count);

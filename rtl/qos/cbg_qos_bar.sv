@@ -55,13 +55,13 @@ module cbg_qos_bar
   // Byte strobes are ignored because the host writes whole dwords
   assign unused_strobes = ^s_bar_wstrb;
 
-  // The slave opens one cycle after reset so that no access lands in reset
   logic active;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) active <= 1'b0;
-    else active <= 1'b1;
-  end
+  cbg_port_open u_open (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .open (active)
+  );
 
   // Write channel
   assign s_bar_awready = active && s_bar_awvalid && s_bar_wvalid && (!s_bar_bvalid || s_bar_bready);

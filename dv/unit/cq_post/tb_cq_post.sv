@@ -25,6 +25,9 @@ module tb_cq_post;
   int stall_cycles = 0;
   int reset_after = 0;
   bit directed_coalesce = 0;
+  bit share_vectors = 1;
+  int ct_percent = 0;
+  int hold_slack = 6;
 
   // Model state shared by the processes below
   bit setup_done = 0;
@@ -49,6 +52,10 @@ module tb_cq_post;
 
   // DUT ports
   dom_cfg_t dom_cfg[Cfg.NumDomains];
+  logic ct_seed_valid;
+  dom_t ct_seed_domain;
+  ct_class_e ct_seed_class;
+  logic [HeldW-1:0] held_cycles;
   logic cq_db_valid;
   doorbell_t cq_db;
   logic tbl_wr_valid;
@@ -92,6 +99,9 @@ module tb_cq_post;
       .clk(clk),
       .rst_n(rst_n),
       .dom_cfg(dom_cfg),
+      .ct_seed_valid(ct_seed_valid),
+      .ct_seed_domain(ct_seed_domain),
+      .ct_seed_class(ct_seed_class),
       .cq_db_valid(cq_db_valid),
       .cq_db(cq_db),
       .tbl_wr_valid(tbl_wr_valid),
@@ -127,7 +137,8 @@ module tb_cq_post;
       .msix_vector(msix_vector),
       .cq_idle(cq_idle),
       .events(events),
-      .stats(stats)
+      .stats(stats),
+      .held_cycles(held_cycles)
   );
 
   // ---------------------------------------------------------------------------
@@ -143,7 +154,7 @@ module tb_cq_post;
   int cq_time[NumQueues] = '{default: 0};
   int cq_vector[NumQueues] = '{default: 0};
   longint unsigned cq_base[NumQueues];
-  int vector_cq[int];
+  bit vector_used[int];
 
   function automatic bit is_used_cq(int q);
     foreach (cq_ids[i]) if (cq_ids[i] == q) return 1;
@@ -166,11 +177,14 @@ module tb_cq_post;
   task automatic setup_queues();
     foreach (cq_ids[i]) begin
       int q = cq_ids[i];
-      cq_size[q] = 3 + $urandom_range(0, 9);
-      cq_base[q] = BaseRegion + longint'(q) * 64'h1_0000 + 64'(16 * $urandom_range(0, 3));
+      cq_size[q]   = 3 + $urandom_range(0, 9);
+      cq_base[q]   = BaseRegion + longint'(q) * 64'h1_0000 + 64'(16 * $urandom_range(0, 3));
+      // CQs 1 and 2 share a vector, and CQ 3, without interrupts, shares CQ 0's
       cq_vector[q] = (q * 5 + 1) % 2048;
-      vector_cq[cq_vector[q]] = q;
+      if (share_vectors && q == 2) cq_vector[q] = cq_vector[1];
+      if (share_vectors && q == 3) cq_vector[q] = cq_vector[0];
       cq_irq[q] = (q == 3) ? 0 : 1;
+      if (cq_irq[q] != 0) vector_used[cq_vector[q]] = 1;
       if (directed_coalesce) begin
         cq_count[q] = (i % 2 == 0) ? 3 : 200;
         cq_time[q]  = (i % 2 == 0) ? 0 : 2;
@@ -201,6 +215,8 @@ module tb_cq_post;
     logic [31:0] dw0;
     bit b_done;
     bit cqe_seen;
+    int earliest_cqe;
+    int last_done;
   } command_t;
 
   typedef struct {
@@ -208,6 +224,10 @@ module tb_cq_post;
     int kind;
     int count;
     status_t status;
+    bit const_time;
+    int domain;
+    ct_class_e ct_class;
+    int span;
   } result_t;
 
   command_t commands[Cfg.NumSlots];
@@ -239,6 +259,264 @@ module tb_cq_post;
       2: return StsWriteFault;
       default: return StsUnrecoveredRead;
     endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Constant-time model
+  // ---------------------------------------------------------------------------
+
+  // Means are kept as 64 times their value, as exponential means of weight 1/64
+  longint unsigned ct_mean[Cfg.NumDomains][4];
+  int expected_holds[$];
+  int held_expected = 0;
+  int held_seen = 0;
+  bit ct_directed = 0;
+
+  function automatic int seed_of(int domain, ct_class_e ct_class);
+    case (ct_class)
+      CtUnique: return (domain % 3 == 1) ? 800 + domain : 300 + 7 * domain;
+      CtDuplicate: return 100 + 3 * domain;
+      CtDupWaited: return 500 + 5 * domain;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int model_hold(int domain, ct_class_e ct_class);
+    longint unsigned slowest = 0;
+    for (int c = 1; c < 4; c++)
+    if ((ct_mean[domain][c] >> 6) > slowest) slowest = ct_mean[domain][c] >> 6;
+    if (slowest <= (ct_mean[domain][int'(ct_class)] >> 6)) return 0;
+    return int'(slowest - (ct_mean[domain][int'(ct_class)] >> 6));
+  endfunction
+
+  // Firmware writes a seed, which restarts that mean
+  task automatic write_seed(int domain, ct_class_e ct_class, int value);
+    @(posedge clk);
+    #1;
+    case (ct_class)
+      CtUnique: dom_cfg[domain].ct_seed_unique = SpanW'(value);
+      CtDuplicate: dom_cfg[domain].ct_seed_dup = SpanW'(value);
+      default: dom_cfg[domain].ct_seed_waited = SpanW'(value);
+    endcase
+    ct_seed_valid = 1'b1;
+    ct_seed_domain = dom_t'(domain);
+    ct_seed_class = ct_class;
+    ct_mean[domain][int'(ct_class)] = longint'(value) << 6;
+    @(posedge clk);
+    #1;
+    ct_seed_valid = 1'b0;
+  endtask
+
+  task automatic setup_seeds();
+    for (int d = 0; d < Cfg.NumDomains; d++) begin
+      for (int c = 1; c < 4; c++) write_seed(d, ct_class_e'(c), seed_of(d, ct_class_e'(c)));
+    end
+  endtask
+
+  // Every accepted result goes through the model, which predicts its hold
+  always @(negedge clk) begin
+    if (rst_n && task_done_valid && task_done_ready) begin
+      automatic int slot = int'(task_done.slot);
+      automatic int d = int'(task_done.domain);
+      automatic int c = int'(task_done.ct_class);
+      commands[slot].last_done = int'(cycle);
+      if (task_done.const_time && task_done.ct_class != CtNone && task_done.status == StsSuccess) begin
+        automatic int hold_before = model_hold(d, task_done.ct_class);
+        ct_mean[d][c] = ct_mean[d][c] - (ct_mean[d][c] >> 6) + longint'(task_done.span);
+        if (hold_before > 0) begin
+          automatic int hold_after = model_hold(d, task_done.ct_class);
+          expected_holds.push_back(hold_after);
+          held_expected++;
+          if (int'(cycle) + hold_after > commands[slot].earliest_cqe)
+            commands[slot].earliest_cqe = int'(cycle) + hold_after;
+        end
+      end
+    end
+  end
+
+  // Each release matches one predicted hold, give or take the release pipeline
+  always @(negedge clk) begin
+    if (rst_n && stats.chunk_held) begin
+      automatic int found = -1;
+      held_seen++;
+      // The largest predicted hold that fits, so a late release takes no
+      // prediction that a shorter release still needs
+      foreach (expected_holds[i]) begin
+        if (int'(held_cycles) >= expected_holds[i] &&
+            int'(held_cycles) <= expected_holds[i] + hold_slack &&
+            (found < 0 || expected_holds[i] > expected_holds[found]))
+          found = i;
+      end
+      if (found < 0) begin
+        $error("chunk released after %0d cycles, no predicted hold matches", held_cycles);
+        errors++;
+      end else begin
+        expected_holds.delete(found);
+      end
+    end else if (rst_n && held_cycles != 0) begin
+      $error("held_cycles %0d without a released chunk", held_cycles);
+      errors++;
+    end
+  end
+
+  // A directed command of the given results on CQ 1
+  int last_slot;
+
+  task automatic ct_command(result_t results[$]);
+    int slot;
+    cmd_open_t open;
+
+    wait (free_slots.size() > 0);
+    slot = free_slots.pop_front();
+    outstanding_per_cq[1]++;
+    commands[slot] = '{default: 0};
+    commands[slot].active = 1;
+    commands[slot].sqid = 1;
+    commands[slot].cqid = 1;
+    commands[slot].cid = next_cid[1];
+    next_cid[1] = (next_cid[1] + 1) % 65536;
+    slot_by_key[key_of(1, commands[slot].cid)] = slot;
+    commands[slot].status = StsSuccess;
+    foreach (results[i]) begin
+      results[i].slot = slot;
+      results[i].kind = 1;
+      if (results[i].status != StsSuccess && commands[slot].status == StsSuccess)
+        commands[slot].status = results[i].status;
+      done_pool.push_back(results[i]);
+    end
+    split_pool.push_back('{slot, 0, results.size(), StsSuccess, 0, 0, CtNone, 0});
+    open = '0;
+    open.slot = slot_t'(slot);
+    open.sqid = qid_t'(1);
+    open.cqid = qid_t'(1);
+    open.cid = 16'(commands[slot].cid);
+    open.status = StsSuccess;
+    open_queue.push_back(open);
+    last_slot = slot;
+    expected_cqes++;
+    issued_commands++;
+  endtask
+
+  function automatic result_t chunk(bit const_time, int domain, ct_class_e ct_class, int span,
+                                    status_t status = StsSuccess);
+    return '{0, 1, 0, status, const_time, domain, ct_class, span};
+  endfunction
+
+  task automatic wait_idle_commands();
+    wait (freed_slots == issued_commands && seen_cqes == expected_cqes);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Means, the three classes, seeds and the cases that are never held, one
+  // command at a time so that every hold is exact
+  task automatic ct_hold_sequence();
+    result_t results[$];
+
+    // Domain 2: unique 314, duplicate 106, waited 510
+    ct_command('{chunk(1, 2, CtDuplicate, 106)});
+    wait_idle_commands();
+    ct_command('{chunk(1, 2, CtUnique, 314)});
+    wait_idle_commands();
+    ct_command('{chunk(1, 2, CtDupWaited, 510)});
+    wait_idle_commands();
+
+    // Spans away from the means move them
+    ct_command('{chunk(1, 2, CtDuplicate, 1000)});
+    wait_idle_commands();
+    ct_command('{chunk(1, 2, CtDupWaited, 3000)});
+    wait_idle_commands();
+    ct_command('{chunk(1, 2, CtUnique, 20)});
+    wait_idle_commands();
+
+    // Neither held nor measured: mode off, failed, no class
+    ct_command('{chunk(0, 2, CtDuplicate, 90000)});
+    wait_idle_commands();
+    ct_command('{chunk(1, 2, CtDuplicate, 90000, StsWriteFault)});
+    wait_idle_commands();
+    ct_command('{chunk(1, 2, CtNone, 90000)});
+    wait_idle_commands();
+    ct_command('{chunk(1, 2, CtDuplicate, 106)});
+    wait_idle_commands();
+
+    // Domain 1 has unique chunks slowest
+    ct_command('{chunk(1, 1, CtDuplicate, 103)});
+    wait_idle_commands();
+    ct_command('{chunk(1, 1, CtDupWaited, 505)});
+    wait_idle_commands();
+    ct_command('{chunk(1, 1, CtUnique, 801)});
+    wait_idle_commands();
+
+    // A new seed restarts its mean
+    write_seed(2, CtDupWaited, 2000);
+    repeat (4) @(posedge clk);
+    ct_command('{chunk(1, 2, CtUnique, 314)});
+    wait_idle_commands();
+    write_seed(2, CtDupWaited, 0);
+    write_seed(2, CtUnique, 0);
+    write_seed(2, CtDuplicate, 0);
+    repeat (4) @(posedge clk);
+    ct_command('{chunk(1, 2, CtDuplicate, 50)});
+    wait_idle_commands();
+
+    // A command completes when its last chunk is released
+    ct_command('{chunk(1, 0, CtUnique, 300), chunk(1, 0, CtNone, 0), chunk(1, 0, CtDuplicate, 100)
+               });
+    wait_idle_commands();
+  endtask
+
+  // Holds of different lists and unheld results overtake each other
+  int cqe_cycle[int];
+
+  task automatic ct_lists_sequence();
+    int slot_a;
+    int slot_b;
+    int slot_c;
+    int slot_d;
+
+    // A: domain 3 duplicate, hold 406. B: domain 0 unique, hold 200.
+    // C: not constant-time. D: same list as A, 30 cycles later.
+    ct_command('{chunk(1, 3, CtDuplicate, 109)});
+    slot_a = last_slot;
+    repeat (5) @(posedge clk);
+    ct_command('{chunk(1, 0, CtUnique, 300)});
+    slot_b = last_slot;
+    repeat (5) @(posedge clk);
+    ct_command('{chunk(0, 3, CtDuplicate, 109)});
+    slot_c = last_slot;
+    repeat (20) @(posedge clk);
+    ct_command('{chunk(1, 3, CtDuplicate, 109)});
+    slot_d = last_slot;
+    wait_idle_commands();
+    if (!(cqe_cycle[slot_c] < cqe_cycle[slot_b] && cqe_cycle[slot_b] < cqe_cycle[slot_a] &&
+          cqe_cycle[slot_a] < cqe_cycle[slot_d])) begin
+      $error("CQE order A %0d B %0d C %0d D %0d", cqe_cycle[slot_a], cqe_cycle[slot_b],
+             cqe_cycle[slot_c], cqe_cycle[slot_d]);
+      errors++;
+    end
+  endtask
+
+  // The mode flips per command with commands of both modes in flight
+  task automatic ct_mode_sequence();
+    for (int i = 0; i < 120; i++) begin
+      automatic int domain = $urandom_range(0, 3);
+      automatic ct_class_e ct_class = ct_class_e'($urandom_range(1, 3));
+      automatic bit on = $urandom_range(0, 1);
+      automatic int span = on ? seed_of(domain, ct_class) : $urandom_range(0, 50000);
+      ct_command('{chunk(on, domain, ct_class, span), chunk(on, domain, CtNone, 0)});
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+    end
+    wait_idle_commands();
+  endtask
+
+  // Constant-time fields of a random task. With the seeds of setup_seeds, a
+  // span equal to its class's seed keeps every mean where it was seeded.
+  function automatic result_t random_task(int slot, status_t status);
+    result_t result = '{slot, 1, 0, status, 0, 0, CtNone, 0};
+    result.const_time = $urandom_range(0, 99) < ct_percent;
+    result.domain = $urandom_range(0, Cfg.NumDomains - 1);
+    result.ct_class = ct_class_e'($urandom_range(0, 3));
+    if (ct_percent > 0) result.span = seed_of(result.domain, result.ct_class);
+    return result;
   endfunction
 
   // One command: open, then its split and task results (or its admin answer)
@@ -297,14 +575,16 @@ module tb_cq_post;
       error_at = ($urandom_range(0, 4) == 0) ? $urandom_range(0, tasks) : -1;
       commands[slot].status = (error_at >= 0) ? random_error() : StsSuccess;
       split_pool.push_back('{slot, 0, tasks,
-                           (error_at == tasks) ? commands[slot].status : StsSuccess});
+                           (error_at == tasks) ? commands[slot].status : StsSuccess, 0, 0, CtNone, 0
+                           });
       for (int t = 0; t < tasks; t++) begin
-        done_pool.push_back('{slot, 1, 0, (error_at == t) ? commands[slot].status : StsSuccess});
+        done_pool.push_back(random_task(slot, (error_at == t) ? commands[slot].status : StsSuccess
+                            ));
       end
     end
     open.status = open_status;
     if (commands[slot].admin) begin
-      admin_pool.push_back('{slot, 2, 0, commands[slot].status});
+      admin_pool.push_back('{slot, 2, 0, commands[slot].status, 0, 0, CtNone, 0});
     end
     if (!(commands[slot].admin && commands[slot].discard)) expected_cqes++;
     else discards++;
@@ -383,8 +663,10 @@ module tb_cq_post;
           task_done.slot = slot_t'(done_pool[index].slot);
           task_done.tag = tag_t'($urandom);
           task_done.status = done_pool[index].status;
-          task_done.const_time = 1'($urandom);
-          task_done.ct_class = ct_class_e'($urandom_range(0, 3));
+          task_done.const_time = done_pool[index].const_time;
+          task_done.domain = dom_t'(done_pool[index].domain);
+          task_done.ct_class = done_pool[index].ct_class;
+          task_done.span = SpanW'(done_pool[index].span);
           done_pool.delete(index);
           task_done_valid = 1'b1;
         end
@@ -488,6 +770,18 @@ module tb_cq_post;
       errors++;
     end
     commands[slot].cqe_seen = 1;
+    cqe_cycle[slot] = int'(cycle);
+    if (int'(cycle) < commands[slot].earliest_cqe) begin
+      $error("CQE of slot %0d at %0d, its holds end at %0d", slot, cycle,
+             commands[slot].earliest_cqe);
+      errors++;
+    end
+    if (ct_directed && int'(cycle) > commands[slot].earliest_cqe + hold_slack + 40 &&
+        int'(cycle) > commands[slot].last_done + 40) begin
+      $error("CQE of slot %0d at %0d, late for holds ending at %0d", slot, cycle,
+             commands[slot].earliest_cqe);
+      errors++;
+    end
     if ({cqe.sct, cqe.sc} != commands[slot].status) begin
       $error("CQE sqid %0d cid %0d status %h, expected %h", cqe.sqid, cqe.cid, {cqe.sct, cqe.sc},
              commands[slot].status);
@@ -557,8 +851,13 @@ module tb_cq_post;
     end
   end
 
-  int uncovered[NumQueues][$];
-  int irq_count[NumQueues] = '{default: 0};
+  typedef struct {
+    int cycle;
+    int q;
+  } pending_cqe_t;
+
+  // Unsignalled CQEs per vector, over every CQ with interrupts that uses it
+  pending_cqe_t uncovered[1 << VectorW][$];
 
   always @(negedge clk) begin
     b_taken <= 1'b0;
@@ -571,7 +870,7 @@ module tb_cq_post;
         if (commands[entry.slot].status != StsSuccess) error_statuses++;
       end
       if (entry.error) b_errors_sent++;
-      else if (cq_irq[entry.q] != 0) uncovered[entry.q].push_back(cycle);
+      else if (cq_irq[entry.q] != 0) uncovered[cq_vector[entry.q]].push_back('{cycle, entry.q});
     end
   end
 
@@ -725,56 +1024,77 @@ module tb_cq_post;
     msix_ready = coin(msix_ready_percent);
   end
 
-  // A CQE counts toward an interrupt only if its write response came two or more edges earlier
+  // The smallest count and the shortest nonzero time of the CQs behind a set of CQEs
+  function automatic void vector_limits(input int v, input int upto, output int count_limit,
+                                        output int time_limit);
+    count_limit = 256;
+    time_limit  = 0;
+    for (int i = 0; i < upto && i < uncovered[v].size(); i++) begin
+      automatic int q = uncovered[v][i].q;
+      if (cq_count[q] < count_limit) count_limit = cq_count[q];
+      if (cq_time[q] != 0 && (time_limit == 0 || cq_time[q] < time_limit)) time_limit = cq_time[q];
+    end
+  endfunction
+
+  // A CQE counts toward an interrupt only if its write response came three or more edges earlier
   always @(negedge clk) begin
     if (rst_n && msix_valid && msix_ready) begin
-      automatic int q = vector_cq.exists(int'(msix_vector)) ? vector_cq[int'(msix_vector)] : -1;
+      automatic int v = int'(msix_vector);
       automatic int covered = 0;
       automatic int oldest = 0;
+      automatic int count_limit;
+      automatic int time_limit;
       msix_seen++;
-      if (q < 0 || cq_irq[q] == 0) begin
-        $error("MSI-X vector %0d for a CQ without interrupts", msix_vector);
+      if (!vector_used.exists(v)) begin
+        $error("MSI-X vector %0d that no CQ with interrupts uses", v);
         errors++;
       end else begin
-        while (uncovered[q].size() > 0 && uncovered[q][0] <= int'(cycle) - 2) begin
-          if (covered == 0) oldest = uncovered[q][0];
+        while (covered < uncovered[v].size() && uncovered[v][covered].cycle <= int'(cycle) - 3) begin
+          if (covered == 0) oldest = uncovered[v][0].cycle;
           covered++;
-          void'(uncovered[q].pop_front());
         end
+        vector_limits(v, covered, count_limit, time_limit);
+        repeat (covered) void'(uncovered[v].pop_front());
         if (covered == 0) begin
-          $error("MSI-X for CQ %0d with no CQE write response before it", q);
+          $error("MSI-X for vector %0d with no CQE write response before it", v);
           errors++;
-        end else if (covered < cq_count[q] + 1 && cq_time[q] == 0) begin
-          $error("MSI-X for CQ %0d after %0d CQEs, coalescing asks %0d", q, covered,
-                 cq_count[q] + 1);
+        end else if (covered < count_limit + 1 && time_limit == 0) begin
+          $error("MSI-X for vector %0d after %0d CQEs, coalescing asks %0d", v, covered,
+                 count_limit + 1);
           errors++;
-        end else if (covered < cq_count[q] + 1 && int'(cycle) - oldest < (cq_time[q] - 1) * 256) begin
-          $error("MSI-X for CQ %0d after %0d cycles, time limit %0d", q, int'(cycle) - oldest,
-                 cq_time[q] * 256);
+        end else if (covered < count_limit + 1 && int'(cycle) - oldest < (time_limit - 1) * 256) begin
+          $error("MSI-X for vector %0d after %0d cycles, time limit %0d", v, int'(cycle) - oldest,
+                 time_limit * 256);
           errors++;
         end
-        irq_count[q]++;
       end
     end
   end
 
-  // Interrupts are late neither by count nor by time
+  // Interrupts are late neither by count nor by time. Only CQEs that the
+  // DUT has had time to count set the limits, so a CQE that lowers them is
+  // not blamed on the CQEs ahead of it.
   int irq_slack = 0;
   always @(negedge clk) begin
     if (rst_n && setup_done) begin
-      foreach (cq_ids[i]) begin
-        automatic int q = cq_ids[i];
-        if (uncovered[q].size() > 0) begin
-          automatic int waited = int'(cycle) - uncovered[q][0];
-          if (cq_time[q] != 0 && waited > cq_time[q] * 256 + irq_slack) begin
-            $error("CQ %0d CQE unsignalled for %0d cycles", q, waited);
+      foreach (vector_used[v]) begin
+        automatic int counted = 0;
+        while (counted < uncovered[v].size() && uncovered[v][counted].cycle <= int'(cycle) - 8)
+        counted++;
+        if (counted > 0) begin
+          automatic int waited = int'(cycle) - uncovered[v][0].cycle;
+          automatic int count_limit;
+          automatic int time_limit;
+          vector_limits(v, counted, count_limit, time_limit);
+          if (time_limit != 0 && waited > time_limit * 256 + irq_slack) begin
+            $error("vector %0d CQE unsignalled for %0d cycles", v, waited);
             errors++;
-            void'(uncovered[q].pop_front());
+            void'(uncovered[v].pop_front());
           end
-          if (uncovered[q].size() > cq_count[q] + 1 + irq_slack / 4) begin
-            $error("CQ %0d has %0d unsignalled CQEs", q, uncovered[q].size());
+          if (counted > count_limit + 1 + irq_slack / 4) begin
+            $error("vector %0d has %0d unsignalled CQEs", v, counted);
             errors++;
-            uncovered[q].delete();
+            uncovered[v].delete();
           end
         end
       end
@@ -811,8 +1131,11 @@ module tb_cq_post;
     foreach (commands[slot]) commands[slot] = '{default: 0};
     for (int slot = 0; slot < SlotPool; slot++)
       free_slots.push_back(slot * 10 + $urandom_range(0, 9));
+    foreach (uncovered[v]) uncovered[v].delete();
+    foreach (ct_mean[d, c]) ct_mean[d][c] = 0;
+    expected_holds.delete();
+    {held_expected, held_seen} = '0;
     for (int q = 0; q < NumQueues; q++) begin
-      uncovered[q].delete();
       cq_unconsumed[q].delete();
       cq_entry[q].delete();
       host_head[q] = 0;
@@ -821,10 +1144,10 @@ module tb_cq_post;
       consumed_since_db[q] = 0;
       outstanding_per_cq[q] = 0;
     end
-    {expected_cqes, seen_cqes, freed_slots, issued_commands, discards}  = '0;
+    {expected_cqes, seen_cqes, freed_slots, issued_commands, discards} = '0;
     discard_returned = 0;
     {b_errors_sent, b_sent, error_statuses, bad_db_expect, bad_db_seen} = '0;
-    {cqe_error_events, done_stats, error_stats, msix_stats, msix_seen}  = '0;
+    {cqe_error_events, done_stats, error_stats, msix_stats, msix_seen} = '0;
     repeat (3) @(posedge clk);
 
     // An open queued before release is driven in the first cycle out of reset
@@ -895,6 +1218,19 @@ module tb_cq_post;
       end
       "discard": discard_percent = 60;
       "reset":   reset_after = 300 + $urandom_range(0, 200);
+      "ct_random": begin
+        // Releases queue behind the record's other inputs under this load, so
+        // only the lower bound is tight here; the directed tests check the rest
+        ct_percent = 60;
+        hold_slack = 400;
+      end
+      "ct_hold", "ct_lists", "ct_mode": begin
+        ct_directed = 1;
+        hold_slack = (test_name == "ct_mode") ? 12 : 6;
+        commands_to_run = 0;
+        ready_percent = 100;
+        b_delay_max = 2;
+      end
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -905,6 +1241,9 @@ module tb_cq_post;
     host_b_valid = 1'b0;
     host_b = '0;
     foreach (dom_cfg[d]) dom_cfg[d] = '0;
+    ct_seed_valid  = 1'b0;
+    ct_seed_domain = '0;
+    ct_seed_class  = CtNone;
     foreach (sq_head[q]) sq_head[q] = qptr_t'(q * 7 + 3);
     for (int slot = 0; slot < SlotPool; slot++)
     free_slots.push_back(slot * 10 + $urandom_range(0, 9));
@@ -920,6 +1259,10 @@ module tb_cq_post;
     end
     setup_queues();
     setup_done = 1;
+    setup_seeds();
+    if (test_name == "ct_hold") ct_hold_sequence();
+    if (test_name == "ct_lists") ct_lists_sequence();
+    if (test_name == "ct_mode") ct_mode_sequence();
 
     // Doorbells the DUT must refuse
     db_queue.push_back('{qid: 8'(1), value: qptr_t'(cq_size[1] + 1)});
@@ -969,14 +1312,16 @@ module tb_cq_post;
       $error("%0d bad doorbell events, expected %0d", bad_db_seen, bad_db_expect);
       errors++;
     end
-    foreach (cq_ids[i]) begin
-      automatic int q = cq_ids[i];
-      if (cq_irq[q] != 0 && cq_time[q] != 0 && uncovered[q].size() != 0) begin
-        $error("CQ %0d left %0d CQEs unsignalled", q, uncovered[q].size());
+    foreach (vector_used[v]) begin
+      automatic int count_limit;
+      automatic int time_limit;
+      vector_limits(v, uncovered[v].size(), count_limit, time_limit);
+      if (time_limit != 0 && uncovered[v].size() != 0) begin
+        $error("vector %0d left %0d CQEs unsignalled", v, uncovered[v].size());
         errors++;
       end
-      if (cq_irq[q] != 0 && uncovered[q].size() > cq_count[q]) begin
-        $error("CQ %0d left %0d CQEs unsignalled past its count", q, uncovered[q].size());
+      if (uncovered[v].size() > count_limit) begin
+        $error("vector %0d left %0d CQEs unsignalled past its count", v, uncovered[v].size());
         errors++;
       end
     end
@@ -989,13 +1334,23 @@ module tb_cq_post;
       errors++;
     end
 
+    if (held_seen != held_expected || expected_holds.size() != 0) begin
+      $error("%0d chunks released from holds, %0d predicted, %0d unmatched", held_seen,
+             held_expected, expected_holds.size());
+      errors++;
+    end
+    if (ct_directed && held_expected == 0) begin
+      $error("no chunk was held");
+      errors++;
+    end
+
     if (discard_returned != discards) begin
       $error("%0d CQ 0 entries returned for %0d discards", discard_returned, discards);
       errors++;
     end
 
-    $display("%0d commands, %0d CQEs, %0d discards, %0d MSI-X, %0d B errors", issued_commands,
-             seen_cqes, discards, msix_seen, b_errors_sent);
+    $display("%0d commands, %0d CQEs, %0d discards, %0d MSI-X, %0d B errors, %0d held",
+             issued_commands, seen_cqes, discards, msix_seen, b_errors_sent, held_seen);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;

@@ -40,6 +40,10 @@ module tb_qos;
   glb_cfg_t glb_cfg;
   ns_cfg_t ns_cfg[NumNs];
   dom_cfg_t dom_cfg[NumDomains];
+  logic ct_seed_valid;
+  dom_t ct_seed_domain;
+  ct_class_e ct_seed_class;
+  logic [HeldW-1:0] held_cycles;
   logic admin_sqe_valid, admin_sqe_ready;
   admin_sqe_t admin_sqe;
   logic admin_cpl_valid, admin_cpl_ready;
@@ -114,6 +118,9 @@ module tb_qos;
       .glb_cfg(glb_cfg),
       .ns_cfg(ns_cfg),
       .dom_cfg(dom_cfg),
+      .ct_seed_valid(ct_seed_valid),
+      .ct_seed_domain(ct_seed_domain),
+      .ct_seed_class(ct_seed_class),
       .admin_sqe_valid(admin_sqe_valid),
       .admin_sqe_ready(admin_sqe_ready),
       .admin_sqe(admin_sqe),
@@ -153,7 +160,8 @@ module tb_qos;
       .ring_head(ring_head),
       .ring_tail(ring_tail),
       .events(events),
-      .stats(stats)
+      .stats(stats),
+      .held_cycles(held_cycles)
   );
 
   function automatic bit coin(int percent);
@@ -337,6 +345,7 @@ module tb_qos;
       add_reg(base + DomMshr, 32'h0000_003F);
       add_reg(base + DomCtUnique, 32'h000F_FFFF);
       add_reg(base + DomCtDup, 32'h000F_FFFF);
+      add_reg(base + DomCtWaited, 32'h000F_FFFF);
     end
   endfunction
 
@@ -345,6 +354,9 @@ module tb_qos;
   endfunction
 
   // Configuration outputs as the register map documents them
+  // Fetch stops while CSTS.CFS is set, which the CSTS checks below drive
+  bit csts_cfs_expected = 0;
+
   task automatic check_config_outputs();
     glb_cfg_t expect_glb;
     logic [31:0] value;
@@ -352,7 +364,7 @@ module tb_qos;
     value = model_value(CsrGlbCtrl);
     expect_glb = '0;
     expect_glb.enable = value[0];
-    expect_glb.stop_fetch = value[1];
+    expect_glb.stop_fetch = value[1] || csts_cfs_expected;
     expect_glb.arb_mode = arb_mode_e'(value[2]);
     expect_glb.arb_burst_log2 = value[6:4];
     expect_glb.mdts_log2 = value[11:8];
@@ -411,6 +423,7 @@ module tb_qos;
       expect_dom.mshr_cap = model_value(base + DomMshr) [5:0];
       expect_dom.ct_seed_unique = model_value(base + DomCtUnique) [19:0];
       expect_dom.ct_seed_dup = model_value(base + DomCtDup) [19:0];
+      expect_dom.ct_seed_waited = model_value(base + DomCtWaited) [19:0];
       if (dom_cfg[dom] !== expect_dom) begin
         fail($sformatf("dom_cfg[%0d] %h, expected %h", dom, dom_cfg[dom], expect_dom));
       end
@@ -570,7 +583,17 @@ module tb_qos;
     events = '0;
     bar_read(BarCsts, data);
     if (data !== 32'hB) fail($sformatf("CSTS %h after a DRAM error", data));
+    if (glb_cfg.stop_fetch !== 1'b1) fail("fetch not stopped while CSTS.CFS is set");
+    mgmt_read(CsrGlbCtrl, data);
+    if (data[1] !== model_value(CsrGlbCtrl) [1]) fail("GLB_CTRL.stop_fetch follows CSTS.CFS");
+    csts_cfs_expected = 1;
+    check_config_outputs();
     mgmt_write(CsrCsts, 32'h0);
+    csts_cfs_expected = 0;
+    @(posedge clk);
+    #1;
+    if (glb_cfg.stop_fetch !== model_value(CsrGlbCtrl) [1])
+      fail("fetch still stopped after CFS cleared");
 
     // BAR0 registers
     bar_read(BarCapLo, data);
@@ -670,28 +693,102 @@ module tb_qos;
     check_config_outputs();
   endtask
 
+  // Seed writes and the pulses that restart the running means
+  typedef struct {
+    int domain;
+    ct_class_e ct_class;
+    int value;
+  } seed_pulse_t;
+
+  seed_pulse_t seed_pulses[$];
+
+  always @(negedge clk) begin
+    if (rst_n && ct_seed_valid) begin
+      automatic int d = int'(ct_seed_domain);
+      automatic
+      int
+      value = (ct_seed_class == CtUnique) ? int'(dom_cfg[d].ct_seed_unique) :
+          (ct_seed_class == CtDuplicate) ? int'(dom_cfg[d].ct_seed_dup) :
+          int'(dom_cfg[d].ct_seed_waited);
+      seed_pulses.push_back('{d, ct_seed_class, value});
+    end
+  end
+
+  task automatic run_seeds();
+    reg_addr_t offsets[3] = '{DomCtUnique, DomCtDup, DomCtWaited};
+    ct_class_e classes[3] = '{CtUnique, CtDuplicate, CtDupWaited};
+    seed_pulses.delete();
+    for (int round = 0; round < 24; round++) begin
+      automatic int d = $urandom_range(0, NumDomains - 1);
+      automatic int c = $urandom_range(0, 2);
+      automatic int value = $urandom_range(0, 32'h000F_FFFF);
+      mgmt_write(16'(CsrDom + DomStride * d + offsets[c]), 32'(value));
+      model[CsrDom+DomStride*d+offsets[c]].value = 32'(value);
+      repeat (2) @(posedge clk);
+      if (seed_pulses.size() != 1) begin
+        fail($sformatf("%0d seed pulses for one seed write", seed_pulses.size()));
+      end else if (seed_pulses[0].domain != d || seed_pulses[0].ct_class != classes[c] ||
+                   seed_pulses[0].value != value) begin
+        fail(
+            $sformatf(
+            "seed pulse %p for domain %0d class %0d value %0d", seed_pulses[0], d, classes[c], value
+            ));
+      end
+      seed_pulses.delete();
+    end
+    mgmt_write(16'(CsrDom + DomWeight), model_value(CsrDom + DomWeight));
+    repeat (2) @(posedge clk);
+    if (seed_pulses.size() != 0) fail("seed pulse for a weight write");
+  endtask
+
+  // Counters i < NumStats count the stat_t pulses and counter NumStats adds
+  // held_cycles. Two are preloaded below 2^32 and 2^48 to see the carries.
   task automatic run_stats();
-    int counts[12];
+    localparam int NumStats = $bits(stat_t);
+    longint unsigned counts[NumStats + 1];
+    longint unsigned preload_low = 64'h0000_0000_FFFF_FFF0;
+    longint unsigned preload_wrap = 64'h0000_FFFF_FFFF_F000;
+    int carry_counter = $urandom_range(0, NumStats - 1);
     logic [31:0] low;
     logic [31:0] high;
-    for (int i = 0; i < 12; i++) counts[i] = 0;
+
+    run_seeds();
+    foreach (counts[i]) counts[i] = 0;
+    mgmt_write(16'(CsrStat + StatStride * carry_counter), preload_low[31:0]);
+    mgmt_write(16'(CsrStat + StatStride * carry_counter + 4), preload_low[63:32]);
+    mgmt_write(16'(CsrStat + StatStride * StatHeldCycles), preload_wrap[31:0]);
+    mgmt_write(16'(CsrStat + StatStride * StatHeldCycles + 4), preload_wrap[63:32]);
+    counts[carry_counter]  = preload_low;
+    counts[StatHeldCycles] = preload_wrap;
     for (int cycle_index = 0; cycle_index < 500; cycle_index++) begin
-      logic [11:0] bits = 12'($urandom);
+      logic [NumStats-1:0] bits = NumStats'({$urandom, $urandom});
+      logic [HeldW-1:0] held = ($urandom_range(0, 3) == 0) ? HeldW'($urandom) : '0;
       @(posedge clk);
       #1;
       stats = stat_t'(bits);
-      for (int i = 0; i < 12; i++) counts[i] += int'(bits[i]);
+      held_cycles = held;
+      for (int i = 0; i < NumStats; i++) counts[i] += longint'(bits[i]);
+      counts[StatHeldCycles] += longint'(held);
     end
     @(posedge clk);
     #1;
     stats = '0;
-    for (int i = 0; i < 12; i++) begin
+    held_cycles = '0;
+    for (int i = 0; i <= NumStats; i++) begin
+      automatic longint unsigned expected = counts[i] & 64'h0000_FFFF_FFFF_FFFF;
       mgmt_read(16'(CsrStat + StatStride * i), low);
       mgmt_read(16'(CsrStat + StatStride * i + 4), high);
-      if (low !== 32'(counts[i]) || high !== 0) begin
-        fail($sformatf("statistic %0d reads %h_%h, expected %0d", i, high, low, counts[i]));
+      if ({high, low} !== expected) begin
+        fail($sformatf("statistic %0d reads %h_%h, expected %h", i, high, low, expected));
       end
     end
+    if (counts[carry_counter] >> 32 == 0) fail("preloaded counter did not reach its carry");
+    if (counts[StatHeldCycles] >> 48 == 0) fail("held cycles counter did not wrap");
+
+    // Counter past the last one and the held pulse index read as zero
+    mgmt_read(16'(CsrStat + StatStride * (NumStats + 1)), low);
+    if (low !== 0) fail("statistic past the last counter reads nonzero");
+    if (StatChunkHeld != 0 || StatCmdDone != NumStats - 1) fail("statistics indices out of step");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1135,6 +1232,7 @@ module tb_qos;
     ring_tail = '0;
     events = '0;
     stats = '0;
+    held_cycles = '0;
 
     repeat (4) @(posedge clk);
     #1;
