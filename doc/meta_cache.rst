@@ -8,6 +8,45 @@ configuration 64. Tags sit in a 1R1W RAM with one word per set (valid, dirty
 and tag for every way), and line data in a single-port RAM of
 sets x ways words of 512 bits. Both RAMs have registered outputs.
 
+The unit is split into six modules and a package of shared types:
+
+==========================  ==================================================
+Module                      Contents
+==========================  ==================================================
+``cbg_meta_cache``          pipeline registers, tag and data RAMs, tag sweep
+                            after reset
+``cbg_meta_cache_issue``    priority of internal ops, client admission and
+                            port arbitration
+``cbg_meta_cache_compare``  compare stage: hit, MSHR match, victim choice and
+                            every state change of an op
+``cbg_meta_cache_mshr``     MSHRs, queued requests, fill buffers, DRAM reads,
+                            parking and promotion of capped misses
+``cbg_meta_cache_rsp``      response queues and credits, write-back waiters,
+                            sweeps for McWriteBackAll and clean
+``cbg_meta_cache_wb``       write-back slots and the DRAM write channels
+==========================  ==================================================
+
+Requests
+--------
+
+A request names one line and carries ``op``:
+
+==================  ==========================================================
+``op``              Effect and answer
+==================  ==========================================================
+McRead              Answered with the line.
+McWrite             Replaces the whole line, answered once performed.
+McWriteBack         Writes the line back if it is dirty and marks it clean.
+                    Answered after the DRAM write responses of that line.
+McWriteBackAll      Writes back every line dirty when the request is taken.
+                    Answered after all those write responses. The address is
+                    ignored.
+==================  ==========================================================
+
+The answer carries the request's ``id`` and ``op``. For the two write-back
+requests ``error`` is set if any write response the answer waited for was
+SLVERR or DECERR, and ``rdata`` is zero.
+
 Pipeline
 --------
 
@@ -31,14 +70,14 @@ same line are always handled in the order they entered S0. We call that order
 the acceptance order: a request is accepted in the cycle it enters S0, and
 ``req_ready`` of a port is asserted only in a cycle where its request can
 enter. Note that ``req_ready`` of one port depends on ``req_valid`` of the
-other port and on the domain of its own request, through the MSHR cap. A back-to-back stream of hits runs at one per cycle from one port or
-shared between both. With a request waiting on each port the two ports
-alternate.
+other port and on the op and domain of its own request. A back-to-back stream
+of hits runs at one per cycle from one port or shared between both. With a
+request waiting on each port the two ports alternate.
 
 Internal ops have priority over new client requests in S0, in this order:
 replays of queued requests, fills, victim retries, clean steps. They come only
-from MSHRs and the clean scan, so clients still get most cycles under heavy
-miss traffic.
+from MSHRs and sweeps, so clients still get most cycles under heavy miss
+traffic.
 
 Misses
 ------
@@ -53,7 +92,7 @@ DRAM. A write miss needs no fetch, because every write covers the whole
 line.
 
 Later requests to a line with an MSHR are queued behind the primary in
-acceptance order, reads and writes alike. When the fill data is in, a fill op
+acceptance order, whatever their op. When the fill data is in, a fill op
 writes it into the data RAM and the queue is replayed through the pipeline,
 where each queued request behaves like a hit. The MSHR is freed by the replay
 of its last queued request.
@@ -64,19 +103,62 @@ another MSHR of the same set retires or a write-back completes. Hits and
 misses to other sets carry on meanwhile.
 
 A client request enters only while there are enough free MSHRs and queue
-entries for it and for the client requests already in S1 and S2, and while
-its domain is under ``dom_cfg.mshr_cap`` (0 for no cap). Because of this the
-compare stage never stalls. A domain at its cap holds back its own port until
-one of its MSHRs retires, including hits of that domain.
+entries for it and for the client requests already in S1 and S2. Because of
+this the compare stage never stalls.
 
-===================  =========  =====================================================
-Resource             Count      Note
-===================  =========  =====================================================
-MSHRs                32         Cfg.NumMshrs, AXI read ID = MSHR number
-Queued requests      64         primaries and secondaries, with their write data
-Write-back slots     8          AXI write ID = slot number
-Response queue       16         per client
-===================  =========  =====================================================
+MSHR cap
+--------
+
+``dom_cfg.mshr_cap`` (0 for no cap) limits the misses of a domain that hold a
+way or a DRAM read. A new miss of a domain at its cap, or of a domain that
+already has parked misses, takes a parked MSHR: it keeps its line, so later
+requests to that line queue behind it as usual, but it takes no way and
+starts no fetch. When one of the domain's misses retires, a parked MSHR of
+the domain is promoted and continues like any other miss. Hits and the
+requests of other domains pass a parked miss, on the same port as well.
+
+Parked MSHRs come from the same pool of 32, so a domain may park at most as
+many misses as its cap. A request of a domain that holds twice its cap
+(active and parked, counting its requests in S1 and S2 as misses) is held at
+its port, which then also holds the requests behind it. Firmware keeps the
+domains fully apart by keeping the sum of twice the caps within the 32 MSHRs.
+For example, with a cap of 2 a domain can have 2 lines in flight from DRAM
+and 2 more parked, and a client that keeps at most 4 of its misses outstanding
+never holds up the port.
+
+Write-back requests
+-------------------
+
+A McWriteBack goes through the pipeline like a hit. If its line has an MSHR
+it is queued behind that MSHR's requests and acts when it is replayed. If the
+line is present and dirty, S2 clears the dirty bit and reads the line into a
+write-back slot in the same data slot, so a client write to the line accepted
+right after the McWriteBack lands after the read-out and stays dirty. If the
+line is clean or absent nothing is written. In every case the request then
+waits in one of eight waiters for the write-back slots that hold its line,
+the new one and any eviction or clean already in flight, and is answered once
+they have their write responses. Because a McWriteBack reaches S2 two cycles
+after it is issued, it is let in only while more write-back slots are free
+than there are ops in S1 and S2, and a queued one is replayed under the same
+rule.
+
+A McWriteBackAll joins the next sweep. A sweep visits every set in order,
+one clean step in flight at a time, and writes back every dirty way. It waits
+for the write-back slots that were busy when it started and for every slot
+taken while it scans, evictions included, because any of them may hold a
+line that was dirty when the request was taken. The sweep is done when all
+these slots have their write responses, and the requests that joined it are
+then answered in order, with ``error`` set if any of those responses failed.
+A request taken while a sweep runs joins the next sweep, which starts as
+soon as the running one is done and its answers are out. Up to eight
+McWriteBackAll can wait at once, over both ports, and a further one is held
+at its port. Client requests of every domain keep flowing during a sweep.
+
+Answers of write-back requests come from the waiters, not from S5. A waiter
+is answered in a cycle in which S5 does not answer the same client, and while
+an answer waits its client's new requests are held, so such a cycle comes
+within five cycles. A write-back answer can therefore come after the answers
+of later requests to the same line.
 
 DRAM traffic
 ------------
@@ -86,30 +168,46 @@ low half first. Reads are issued by MSHR number and may complete in any order.
 A fill is not issued while a write-back of the same line is still waiting for
 its write response, and a write-back waits for an older write-back of the same
 line, because DRAM does not order transfers with different IDs. W beats follow
-their AW. All channel readies are honoured, and R and B are always accepted.
+their AW. All channel readies are honoured, and R and B are always accepted
+from the first clock edge after reset.
+
+===================  =========  =====================================================
+Resource             Count      Note
+===================  =========  =====================================================
+MSHRs                32         Cfg.NumMshrs, AXI read ID = MSHR number
+Queued requests      64         primaries and secondaries, with their write data
+Write-back slots     8          AXI write ID = slot number
+McWriteBack waiters  8          shared by both clients
+McWriteBackAll       8          waiting requests, shared by both clients
+Response queue       16         per client, counting every op that may answer
+===================  =========  =====================================================
 
 Errors
 ------
 
 A fill with a non-zero ``resp`` on either beat invalidates the way. Every
 request queued on that MSHR is answered with ``error`` = 1 and is otherwise
-dropped, so a queued write is not performed. A write response with a non-zero
-``resp`` is only reported. Both pulse ``events.dram_error`` for one cycle
-(one pulse per failed beat or response, merged when they meet in one cycle).
+dropped, so a queued write is not performed and a queued McWriteBack writes
+nothing. A write response with a non-zero ``resp``, whether it belongs to an
+eviction, a clean or a write-back request, loses that line's update in DRAM
+and sets ``error`` on every write-back answer that waited for it. The line
+stays clean in the cache. Every failed fill beat and write response pulses
+``events.dram_error`` for one cycle, merged into one pulse when they meet in
+one cycle.
 
 Clean and reset
 ---------------
 
-A ``clean_req`` pulse starts a scan of every set that writes back each dirty
-line and clears its dirty bit, while traffic continues. ``clean_busy`` is
-asserted from the next cycle until the scan is done and every write-back has
-its response. A ``clean_req`` during a scan restarts it from set 0. Lines
-written by requests answered before ``clean_req`` are in DRAM when
-``clean_busy`` falls.
+A ``clean_req`` pulse joins the next sweep, like a McWriteBackAll, and
+``clean_busy`` is asserted from the next cycle until that sweep is done.
+A ``clean_req`` during a sweep therefore keeps ``clean_busy`` asserted
+through the following sweep. Lines written by requests answered before
+``clean_req`` are in DRAM when ``clean_busy`` falls.
 
 After reset the cache writes every tag word to zero, one set per cycle, with
-``req_ready`` and ``idle`` low. Dirty lines are lost by a reset. ``idle`` is
-asserted when no request, MSHR, write-back, response or clean is pending.
+``req_ready`` and ``idle`` low. Dirty lines, waiting write-back requests and
+sweeps are lost by a reset. ``idle`` is asserted when no request, MSHR,
+write-back, response, waiter or sweep is pending.
 
 Verification
 ------------
@@ -119,24 +217,48 @@ flat memory model, in which a read returns the last write to its line in
 acceptance order, and a DRAM model with out-of-order responses, interleaved
 read bursts, back-pressure on all channels and a latency of 60 cycles by
 default (``+latency``). Write data reaches the DRAM model only when its write
-response is sent. Responses are checked by ID for data, error and order per
-line within a port, and after a final clean the DRAM image must equal the flat
-model.
+response is sent. Responses are checked by ID for op, data and error, and
+reads and writes for order per line within a port. The testbench keeps every
+value written to each line, so at each write-back answer it checks that DRAM
+holds the line as of the request or newer. For a McWriteBackAll that holds for
+every line whose write was answered before the request was taken. After a
+final clean the DRAM image must equal the flat model.
 
-===============  =============================================================
-Test             What it adds
-===============  =============================================================
-random           1,024 lines over every set, 40% writes
-conflict         24 lines on each of 2 sets (more lines than ways)
-one_way          every domain limited to one way, colliding lines
-overlap          random overlapping way masks
-cap              random MSHR caps of 0 to 3, checked every cycle
-clean_mid        clean requests during traffic
-reset            reset in mid-traffic, requests from the first cycle after it,
-                 sweep length checked
-dram_error       failing fills on read-only lines, 5% failing write responses
-hit_throughput   back-to-back hits from one port and from both
-===============  =============================================================
+==================  ==========================================================
+Test                What it adds
+==================  ==========================================================
+random              1,024 lines over every set, 40% writes
+conflict            24 lines on each of 2 sets (more lines than ways)
+one_way             every domain limited to one way, colliding lines
+overlap             random overlapping way masks
+cap                 random MSHR caps of 0 to 3, active and parked misses
+                    checked against the cap every cycle
+clean_mid           clean requests during traffic
+reset               reset in mid-traffic, requests from the first cycle after
+                    it, sweep length checked
+dram_error          failing fills on read-only lines, 5% failing write
+                    responses
+hit_throughput      back-to-back hits from one port and from both
+writeback           write-back of a dirty, a clean and an absent line (DRAM
+                    writes counted), and of a line whose clean is in flight,
+                    then random traffic with 10% McWriteBack
+writeback_race      a McWriteBack and writes of its line presented together
+                    on both ports, then 20% McWriteBack on 24 lines of 2 sets
+writeback_all       random traffic with McWriteBack and McWriteBackAll
+writeback_all_two   a second McWriteBackAll taken while the first one's sweep
+                    runs, with traffic on both ports
+write_error         failing write-back, eviction, clean and McWriteBackAll
+                    responses with the expected answers, then random traffic
+                    in which every failed response must give one
+                    ``dram_error`` pulse
+reset_writeback     reset in mid-traffic with write-back requests waiting
+cap_isolation       a domain with cap 2 reading fresh lines at 200 cycles of
+                    DRAM latency beside another domain's hits on the same
+                    port; the hits must be answered within 40 cycles
+==================  ==========================================================
 
 The hit throughput test measured one hit per cycle from one port and from both
-ports together (2,000 hits in 2,000 cycles).
+ports together (2,000 hits in 2,000 cycles). In cap_isolation the hits were
+answered within 10 cycles. With the issue stage changed to hold the port at
+the cap, as the cache did before parking, the same test saw waits of up to
+500 cycles.

@@ -27,6 +27,7 @@ module cbg_meta_cache_wb #(
     output logic [    Slots-1:0] probe_match,
     output logic [    Slots-1:0] busy,
     output logic                 done_valid,
+    output logic [    SlotW-1:0] done_slot,
     output logic                 done_error,
 
     output logic     aw_valid,
@@ -94,14 +95,11 @@ module cbg_meta_cache_wb #(
   assign b_slot = b.id[SlotW-1:0];
   assign b_fire = b_valid && b_ready;
   // Write responses are taken from the first clock edge after reset
-  logic b_open;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) b_open <= 1'b0;
-    else b_open <= 1'b1;
-  end
-
-  assign b_ready = b_open;
+  cbg_port_open u_b_open (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .open (b_ready)
+  );
 
   // Slot state
   // A slot remembers which older slots hold the same line, because DRAM may
@@ -210,6 +208,7 @@ module cbg_meta_cache_wb #(
   assign w_valid = send_state == SendBurst && aw_done;
 
   assign done_valid = b_fire;
+  assign done_slot = b_slot;
   assign done_error = b_fire && b.resp != 2'b00;
 
 `ifndef SYNTHESIS

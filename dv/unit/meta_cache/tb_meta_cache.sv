@@ -98,18 +98,48 @@ module tb_meta_cache;
   bit check_caps;
   bit measure;
   longint cycle;
+  int sync_percent;
+  int sweep_per_mille;
+  int fail_percent;
+  int isolation_cap;
 
   // ---------------------------------------------------------------------------
   // Reference: flat memory in acceptance order
   // ---------------------------------------------------------------------------
 
   typedef struct {
-    logic  write;
-    logic  error;
-    line_t data;
+    mc_op_e op;
+    logic   write;
+    logic   error;
+    bit     error_free;
+    line_t  data;
     longint line;
-    int    order;
+    int     order;
+    int     version;
+    dom_t   domain;
+    longint valid_cycle;
   } expect_t;
+
+  // Every value written to a line in acceptance order, so that the DRAM image
+  // of a line can be told apart as older or newer than a given write
+  line_t write_log[longint][$];
+  int answered_version[longint];
+  int sweep_snapshot[Clients][256][longint];
+  bit lost[longint];
+  int sync_answers;
+  int sweep_answers;
+  int sweeps_outstanding;
+  int most_sweeps_outstanding;
+  int answered_during_sweeps;
+  int aw_count;
+  int failed_writes;
+  int domain_limit[Cfg.NumDomains];
+  int domain_outstanding[Cfg.NumDomains];
+  longint valid_since[Clients];
+  longint worst_hit_latency;
+  int hit_domain;
+  int miss_domain;
+  int miss_answers;
 
   line_t flat[longint];
   line_t dram[longint];
@@ -124,6 +154,7 @@ module tb_meta_cache;
   int next_id[Clients];
   bit generating;
   bit port_enable[Clients];
+  logic last_error[Clients];
   int dram_error_pulses;
   int injected_errors;
 
@@ -148,6 +179,29 @@ module tb_meta_cache;
     return poison_percent != 0 && ((line * 7 + 3) % 100) < poison_percent;
   endfunction
 
+  // Lines whose write-backs fail in the write error test; the update is lost
+  function automatic bit failing(longint line);
+    return fail_percent != 0 && ((line * 13 + 5) % 100) < fail_percent;
+  endfunction
+
+  function automatic int line_version(longint line);
+    return write_log.exists(line) ? write_log[line].size() - 1 : -1;
+  endfunction
+
+  // Version of the line in DRAM: -1 for its initial value, -2 for data that
+  // was never written to it
+  function automatic int dram_version(longint line);
+    line_t value;
+    value = dram_line(line);
+    if (write_log.exists(line)) begin
+      for (int version = write_log[line].size() - 1; version >= 0; version--) begin
+        if (write_log[line][version] === value) return version;
+      end
+    end
+    if (value === initial_line(line)) return -1;
+    return -2;
+  endfunction
+
   function automatic longint pick_line();
     longint set_index;
     longint tag;
@@ -170,19 +224,44 @@ module tb_meta_cache;
     longint  line;
     expect_t entry;
     line = longint'(req[client].addr >> 6);
+    entry.op = req[client].op;
     entry.write = req[client].op == McWrite;
     entry.line = line;
+    entry.domain = req[client].domain;
+    entry.valid_cycle = valid_since[client];
     entry.error = poisoned(line);
-    if (req[client].op == McWrite) begin
-      if (poisoned(line)) $fatal(1, "write generated to a poisoned line");
-      flat[line] = req[client].wdata;
-      entry.data = '0;
-    end else begin
-      entry.data = flat_line(line);
+    entry.error_free = 1'b0;
+    entry.version = line_version(line);
+    entry.order = 0;
+    entry.data = '0;
+    unique case (req[client].op)
+      McWrite: begin
+        if (poisoned(line)) $fatal(1, "write generated to a poisoned line");
+        flat[line] = req[client].wdata;
+        write_log[line].push_back(req[client].wdata);
+        entry.version = line_version(line);
+      end
+      McRead: entry.data = flat_line(line);
+      McWriteBack: begin
+        // A good line's answer waits only for writes of that line
+        entry.error_free = failing(line);
+      end
+      McWriteBackAll: begin
+        entry.error = 1'b0;
+        entry.error_free = fail_percent != 0;
+        sweep_snapshot[client][req[client].id] = answered_version;
+        sweeps_outstanding++;
+        if (sweeps_outstanding > most_sweeps_outstanding) begin
+          most_sweeps_outstanding = sweeps_outstanding;
+        end
+      end
+    endcase
+    if (req[client].op inside {McRead, McWrite}) begin
+      if (!accept_order[client].exists(line)) accept_order[client][line] = 0;
+      entry.order = accept_order[client][line];
+      accept_order[client][line]++;
     end
-    if (!accept_order[client].exists(line)) accept_order[client][line] = 0;
-    entry.order = accept_order[client][line];
-    accept_order[client][line]++;
+    domain_outstanding[req[client].domain]++;
     if (outstanding[client][req[client].id]) $fatal(1, "id reused while outstanding");
     expected[client][req[client].id] = entry;
     outstanding[client][req[client].id] = 1'b1;
@@ -199,16 +278,53 @@ module tb_meta_cache;
       return;
     end
     entry = expected[client][id];
+    last_error[client] = rsp[client].error;
     outstanding[client][id] = 1'b0;
     outstanding_count[client]--;
+    domain_outstanding[entry.domain]--;
     answered++;
-    if ((rsp[client].op == McWrite) !== entry.write)
-      $error("client %0d id %0d: write flag wrong", client, id);
-    if (rsp[client].error !== entry.error) begin
+    if (sweeps_outstanding != 0 && entry.op inside {McRead, McWrite}) answered_during_sweeps++;
+    if (rsp[client].op !== entry.op) begin
+      $error("client %0d id %0d: answered as op %0d, sent as %0d", client, id, rsp[client].op,
+             entry.op);
+    end
+    if (rsp[client].error !== entry.error && !entry.error_free) begin
       $error("client %0d id %0d line %0h: error %0b, expected %0b", client, id, entry.line,
              rsp[client].error, entry.error);
     end
-    if (!entry.write && !entry.error && rsp[client].rdata !== entry.data) begin
+    if (entry.op == McWrite && !entry.error) begin
+      if (!answered_version.exists(
+              entry.line
+          ) || answered_version[entry.line] < entry.version) begin
+        answered_version[entry.line] = entry.version;
+      end
+    end
+    if (int'(entry.domain) == hit_domain) begin
+      if (cycle - entry.valid_cycle > worst_hit_latency) begin
+        worst_hit_latency = cycle - entry.valid_cycle;
+      end
+    end
+    if (int'(entry.domain) == miss_domain) miss_answers++;
+    if (entry.op == McWriteBack) begin
+      sync_answers++;
+      check_durable(entry.line, entry.version, rsp[client].error, $sformatf(
+                    "write-back id %0d of client %0d", id, client));
+      return;
+    end
+    if (entry.op == McWriteBackAll) begin
+      sweep_answers++;
+      sweeps_outstanding--;
+      foreach (sweep_snapshot[client][id][line]) begin
+        check_durable(line, sweep_snapshot[client][id][line], rsp[client].error, $sformatf(
+                      "write-back of all, id %0d of client %0d", id, client));
+      end
+      sweep_snapshot[client][id].delete();
+      return;
+    end
+    // A line whose write-back failed may be read back from its older DRAM copy
+    if (!entry.write && !entry.error && !lost.exists(
+            entry.line
+        ) && rsp[client].rdata !== entry.data) begin
       $error("client %0d id %0d line %0h: read data differs from the flat model", client, id,
              entry.line);
     end
@@ -220,19 +336,74 @@ module tb_meta_cache;
     response_order[client][entry.line] = entry.order + 1;
   endtask
 
+  // At a write-back answer DRAM holds the line as of the request or newer.
+  // Lines whose update was lost are left out.
+  function automatic void check_durable(longint line, int version, logic error, string what);
+    int held;
+    if (lost.exists(line)) return;
+    held = dram_version(line);
+    if (held == -2) $error("%s: DRAM line %0h holds data never written", what, line);
+    else if (held < version) begin
+      $error("%s: DRAM line %0h at version %0d, expected at least %0d", what, line, held, version);
+    end
+  endfunction
+
   function automatic void new_request(int client);
     longint line;
     bit write;
+    int pick;
+    dom_t domain;
+    mc_op_e op;
     line = pick_line();
     write = ($urandom_range(99, 0) < write_percent) && !poisoned(line);
+    domain = dom_t'($urandom_range(Cfg.NumDomains - 1, 0));
+    op = write ? McWrite : McRead;
+    pick = $urandom_range(999, 0);
+    if (pick < sweep_per_mille) op = McWriteBackAll;
+    else if (pick < sweep_per_mille + 10 * sync_percent && !poisoned(line)) op = McWriteBack;
+    // Isolation test: one domain misses on fresh lines, the other hits warm ones
+    if (miss_domain >= 0) begin
+      if ($urandom_range(1, 0) == 0) begin
+        domain = dom_t'(miss_domain);
+        line = 64'h400_0000 + longint'($urandom_range(1 << 20, 0));
+        op = McRead;
+      end else begin
+        domain = dom_t'(hit_domain);
+        line   = 64'h100_0000 + longint'($urandom_range(3, 0));
+      end
+    end
+    if (domain_limit[domain] != 0 && domain_outstanding[domain] >= domain_limit[domain]) return;
     req[client] = '0;
     req[client].id = 8'(next_id[client]);
-    req[client].op = write ? McWrite : McRead;
+    req[client].op = op;
     req[client].addr = dram_addr_t'(line << 6) | dram_addr_t'($urandom_range(63, 0));
-    req[client].domain = dom_t'($urandom_range(Cfg.NumDomains - 1, 0));
-    req[client].wdata = write ? random_line() : random_line();
+    req[client].domain = domain;
+    req[client].wdata = random_line();
     next_id[client] = (next_id[client] + 1) % 256;
+    valid_since[client] = cycle;
   endfunction
+
+  // Requests of the directed sequences, ahead of the generated ones
+  typedef struct {
+    mc_op_e op;
+    longint line;
+    line_t  data;
+  } script_t;
+
+  script_t script[Clients][$];
+
+  task automatic drive_script(int client);
+    script_t step;
+    step = script[client].pop_front();
+    req[client] = '0;
+    req[client].id = 8'(next_id[client]);
+    req[client].op = step.op;
+    req[client].addr = dram_addr_t'(step.line << 6);
+    req[client].domain = '0;
+    req[client].wdata = step.data;
+    next_id[client] = (next_id[client] + 1) % 256;
+    valid_since[client] = cycle;
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -261,13 +432,19 @@ module tb_meta_cache;
         accept(client);
         req_valid[client] <= 1'b0;
       end
-      if ((!req_valid[client] || taken[client]) && generating && port_enable[client] &&
+      if ((!req_valid[client] || taken[client]) && rst_n && script[client].size() != 0 &&
+          !outstanding[client][next_id[client]]) begin
+        drive_script(client);
+        req_valid[client] <= 1'b1;
+      end else if ((!req_valid[client] || taken[client]) && generating && port_enable[client] &&
           issued < op_count &&
           !outstanding[client][next_id[client]] && $urandom_range(
               99, 0
           ) < valid_percent) begin
+        int previous_id;
+        previous_id = next_id[client];
         new_request(client);
-        req_valid[client] <= 1'b1;
+        if (next_id[client] != previous_id) req_valid[client] <= 1'b1;
       end
     end
   end
@@ -373,6 +550,7 @@ module tb_meta_cache;
       // Write address and data
       if (dram_aw_valid && dram_aw_ready) begin
         write_t entry;
+        aw_count++;
         if (dram_aw.len != 8'd1) $error("AW len %0d is not a two-beat burst", dram_aw.len);
         entry.id   = int'(dram_aw.id);
         entry.line = longint'(dram_aw.addr >> 6);
@@ -410,9 +588,16 @@ module tb_meta_cache;
         if (ready_writes.size() > 0 && $urandom_range(99, 0) < ready_percent) begin
           int pick;
           pick = ready_writes[$urandom_range(ready_writes.size()-1, 0)];
-          dram[writes[pick].line] = writes[pick].data;
           dram_b <= '0;
           dram_b.id <= daxi_id_t'(writes[pick].id);
+          if (failing(writes[pick].line)) begin
+            dram_b.resp <= 2'b10;
+            injected_errors++;
+            failed_writes++;
+            lost[writes[pick].line] = 1'b1;
+          end else begin
+            dram[writes[pick].line] = writes[pick].data;
+          end
           if ($urandom_range(99, 0) < b_error_percent) begin
             dram_b.resp <= 2'b10;
             injected_errors++;
@@ -437,8 +622,9 @@ module tb_meta_cache;
   task automatic dump_state();
     for (int m = 0; m < Cfg.NumMshrs; m++) begin
       $display("mshr %0d valid %0b state %0d line %0h way %0d (%0b) retry %0b wb wait %b", m,
-               dut.mshr_valid[m], dut.mshr_state[m], dut.mshr_line[m], dut.mshr_way[m],
-               dut.mshr_has_way[m], dut.mshr_retry[m], dut.mshr_wb_wait[m]);
+               dut.u_mshr.mshr_valid[m], dut.u_mshr.mshr_state[m], dut.u_mshr.mshr_line[m],
+               dut.u_mshr.mshr_way[m], dut.u_mshr.mshr_has_way[m], dut.u_mshr.mshr_retry[m],
+               dut.u_mshr.mshr_wb_wait[m]);
     end
     for (int slot = 0; slot < 8; slot++) begin
       $display("write-back slot %0d busy %0b sent %0b line %0h after %b", slot,
@@ -459,9 +645,14 @@ module tb_meta_cache;
     if (rst_n && check_caps) begin
       for (int domain = 0; domain < Cfg.NumDomains; domain++) begin
         if (dom_cfg[domain].mshr_cap != 0 &&
-            int'(dut.domain_mshrs[domain]) > int'(dom_cfg[domain].mshr_cap)) begin
-          $error("domain %0d holds %0d MSHRs over its cap %0d", domain, dut.domain_mshrs[domain],
-                 dom_cfg[domain].mshr_cap);
+            int'(dut.u_mshr.domain_active[domain]) > int'(dom_cfg[domain].mshr_cap)) begin
+          $error("domain %0d has %0d misses outstanding over its cap %0d", domain,
+                 dut.u_mshr.domain_active[domain], dom_cfg[domain].mshr_cap);
+        end
+        if (dom_cfg[domain].mshr_cap != 0 &&
+            int'(dut.u_mshr.domain_parked[domain]) > int'(dom_cfg[domain].mshr_cap)) begin
+          $error("domain %0d has %0d misses parked over its cap %0d", domain,
+                 dut.u_mshr.domain_parked[domain], dom_cfg[domain].mshr_cap);
         end
       end
     end
@@ -498,7 +689,7 @@ module tb_meta_cache;
     repeat (4) @(posedge clk);
     if (!idle) $error("cache not idle after clean with no traffic");
     foreach (flat[line]) begin
-      if (dram_line(line) !== flat[line])
+      if (dram_line(line) !== flat[line] && !lost.exists(line))
         $error("DRAM image differs from the flat model at line %0h", line);
     end
     $display("clean compared %0d lines", flat.num());
@@ -520,7 +711,7 @@ module tb_meta_cache;
     generating = 1'b0;
     wait_drained();
     guard = 0;
-    while (!(dut.clean_go && dut.clean_set != '0)) begin
+    while (!(dut.clean_go && dut.scan_set != '0)) begin
       @(posedge clk);
       guard++;
       if (guard > 100_000) $fatal(1, "no clean step in flight to restart on");
@@ -540,7 +731,15 @@ module tb_meta_cache;
     end
     repeat (2) @(posedge clk);
     // Dirty lines are lost, so the reference restarts from the DRAM image
-    foreach (flat[line]) flat[line] = dram_line(line);
+    foreach (flat[line]) begin
+      flat[line] = dram_line(line);
+      write_log[line].push_back(flat[line]);
+    end
+    for (int domain = 0; domain < Cfg.NumDomains; domain++) domain_outstanding[domain] = 0;
+    for (int client = 0; client < Clients; client++) begin
+      for (int id = 0; id < 256; id++) sweep_snapshot[client][id].delete();
+    end
+    sweeps_outstanding = 0;
     for (int client = 0; client < Clients; client++) begin
       accept_order[client].delete();
       response_order[client].delete();
@@ -557,6 +756,179 @@ module tb_meta_cache;
       if (low_cycles > 10 * Sets) $fatal(1, "request ports never became ready");
     end
     if (low_cycles < Sets) $error("ports ready after %0d cycles, before the tag sweep", low_cycles);
+  endtask
+
+  task automatic issue(int client, mc_op_e op, longint line, line_t data);
+    script_t step;
+    step.op   = op;
+    step.line = line;
+    step.data = data;
+    script[client].push_back(step);
+  endtask
+
+  // Every request answered and every write-back acknowledged
+  task automatic settle();
+    int guard;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+      if (guard > 100_000) $fatal(1, "cache did not settle");
+    end while (script[0].size() != 0 || script[1].size() != 0 || req_valid[0] || req_valid[1] ||
+               (outstanding_count[0] + outstanding_count[1]) != 0 || !idle);
+  endtask
+
+  function automatic longint line_of(int set_index, int tag, bit want_failing);
+    longint line;
+    for (int step = 0; step < 1000; step++) begin
+      line = 64'h100_0000 + longint'(tag + step) * Sets + longint'(set_index);
+      if (failing(line) == want_failing) return line;
+    end
+    $fatal(1, "no line of the wanted kind");
+    return 0;
+  endfunction
+
+  // Write-back of a dirty, a clean and an absent line, and of a line whose
+  // clean is still waiting for its write response
+  task automatic directed_writeback();
+    longint line;
+    int writes_before;
+    line = line_of(3, 0, 1'b0);
+    issue(0, McWrite, line, random_line());
+    settle();
+    writes_before = aw_count;
+    issue(0, McWriteBack, line, '0);
+    settle();
+    if (aw_count != writes_before + 1)
+      $error("write-back of a dirty line wrote %0d lines", aw_count - writes_before);
+    writes_before = aw_count;
+    issue(1, McWriteBack, line, '0);
+    settle();
+    if (aw_count != writes_before) $error("write-back of a clean line wrote to DRAM");
+    issue(0, McWriteBack, line_of(5, 40, 1'b0), '0);
+    settle();
+    if (aw_count != writes_before) $error("write-back of an absent line wrote to DRAM");
+    for (int round = 0; round < 8; round++) begin
+      line = line_of(round, 3, 1'b0);
+      issue(0, McWrite, line, random_line());
+      settle();
+      clean_req <= 1'b1;
+      @(posedge clk);
+      clean_req <= 1'b0;
+      repeat (round * 4) @(posedge clk);
+      issue(1, McWriteBack, line, '0);
+      settle();
+    end
+    if (sync_answers != 11) $error("%0d write-backs answered, expected 11", sync_answers);
+  endtask
+
+  // A write-back and writes of its line presented together on both ports
+  task automatic directed_race();
+    longint line;
+    for (int round = 0; round < 200; round++) begin
+      line = line_of($urandom_range(3, 0), $urandom_range(11, 0), 1'b0);
+      issue(0, McWrite, line, random_line());
+      issue(0, McWriteBack, line, '0);
+      if (round % 2 == 0) issue(1, McWrite, line, random_line());
+      else issue(0, McWrite, line, random_line());
+      issue(1, McRead, line, '0);
+      if (round % 4 == 0) settle();
+    end
+    settle();
+  endtask
+
+  // A second write-back of all lines asked for while the first one's sweep
+  // runs, with traffic on both ports all along
+  task automatic directed_two_sweeps();
+    int guard;
+    for (int line = 0; line < 200; line++)
+      issue(line % 2, McWrite, line_of(line % Sets, line / Sets, 1'b0), random_line());
+    settle();
+    generating = 1'b1;
+    issue(0, McWriteBackAll, 0, '0);
+    guard = 0;
+    while (!dut.u_rsp.scan_running) begin
+      @(posedge clk);
+      if (++guard > 1000) $fatal(1, "sweep never started");
+    end
+    repeat (20) @(posedge clk);
+    for (int line = 0; line < 40; line++)
+      issue(1, McWrite, line_of(line % Sets, 20 + line / Sets, 1'b0), random_line());
+    issue(1, McWriteBackAll, 0, '0);
+    guard = 0;
+    while (sweeps_outstanding != 0 || script[1].size() != 0) begin
+      @(posedge clk);
+      if (++guard > 100_000) $fatal(1, "write-backs of all lines never answered");
+    end
+    generating = 1'b0;
+    wait_drained();
+    if (most_sweeps_outstanding < 2) begin
+      $error("never two write-backs of all lines outstanding (at most %0d)",
+             most_sweeps_outstanding);
+    end
+  endtask
+
+  // Errors on write responses of each kind, each answer checked against the
+  // lines the model knows to be dirty
+  task automatic directed_errors();
+    longint bad;
+    longint good;
+    int pulses;
+    pulses = dram_error_pulses;
+
+    // Write-back of a dirty line that fails, then of the same line now clean
+    bad = line_of(1, 0, 1'b1);
+    issue(0, McWrite, bad, random_line());
+    settle();
+    issue(0, McWriteBack, bad, '0);
+    settle();
+    if (last_error[0] !== 1'b1) $error("failed write-back answered without error");
+    issue(0, McWriteBack, bad, '0);
+    settle();
+    if (last_error[0] !== 1'b0) $error("write-back of a clean line answered with error");
+
+    // A good line beside it
+    good = line_of(1, 0, 1'b0);
+    issue(1, McWrite, good, random_line());
+    settle();
+    issue(1, McWriteBack, good, '0);
+    settle();
+    if (last_error[1] !== 1'b0) $error("good write-back answered with error");
+
+    // Write-back of all lines with one failing line among the dirty ones
+    issue(0, McWrite, line_of(2, 0, 1'b1), random_line());
+    issue(0, McWrite, line_of(4, 0, 1'b0), random_line());
+    issue(1, McWrite, line_of(6, 0, 1'b0), random_line());
+    settle();
+    issue(1, McWriteBackAll, 0, '0);
+    settle();
+    if (last_error[1] !== 1'b1) $error("write-back of all lines missed a failed write");
+    issue(0, McWriteBackAll, 0, '0);
+    settle();
+    if (last_error[0] !== 1'b0) $error("write-back of all clean lines answered with error");
+
+    // Eviction of a failing dirty line, with domain 0 kept to one way
+    dom_cfg[0].way_mask = 8'h01;
+    bad = line_of(9, 0, 1'b1);
+    issue(0, McWrite, bad, random_line());
+    settle();
+    issue(0, McRead, line_of(9, 60, 1'b0), '0);
+    settle();
+    dom_cfg[0].way_mask = 8'h00;
+
+    // Clean of a failing dirty line
+    issue(0, McWrite, line_of(11, 0, 1'b1), random_line());
+    settle();
+    clean_req <= 1'b1;
+    @(posedge clk);
+    clean_req <= 1'b0;
+    settle();
+
+    if (dram_error_pulses - pulses != failed_writes) begin
+      $error("%0d dram_error pulses for %0d failed write responses", dram_error_pulses - pulses,
+             failed_writes);
+    end
+    if (failed_writes != 4) $error("%0d failed write responses, expected 4", failed_writes);
   endtask
 
   task automatic measure_hits();
@@ -615,6 +987,21 @@ module tb_meta_cache;
     mid_reset = 1'b0;
     check_caps = 1'b0;
     measure = 1'b0;
+    sync_percent = 0;
+    sweep_per_mille = 0;
+    fail_percent = 0;
+    isolation_cap = 0;
+    hit_domain = -1;
+    miss_domain = -1;
+    worst_hit_latency = 0;
+    miss_answers = 0;
+    sync_answers = 0;
+    sweep_answers = 0;
+    sweeps_outstanding = 0;
+    most_sweeps_outstanding = 0;
+    answered_during_sweeps = 0;
+    aw_count = 0;
+    failed_writes = 0;
     cycle = 0;
     issued = 0;
     answered = 0;
@@ -623,9 +1010,15 @@ module tb_meta_cache;
     generating = 1'b0;
     clean_req = 1'b0;
     glb_cfg = '0;
+    for (int domain = 0; domain < Cfg.NumDomains; domain++) begin
+      domain_limit[domain] = 0;
+      domain_outstanding[domain] = 0;
+    end
     for (int client = 0; client < Clients; client++) begin
       req[client] = '0;
       next_id[client] = 0;
+      valid_since[client] = 0;
+      last_error[client] = 1'b0;
       port_enable[client] = 1'b1;
       outstanding_count[client] = 0;
       for (int id = 0; id < 256; id++) outstanding[client][id] = 1'b0;
@@ -666,6 +1059,39 @@ module tb_meta_cache;
         b_error_percent = 5;
       end
       "hit_throughput": measure = 1'b1;
+      "writeback": sync_percent = 10;
+      "writeback_race": begin
+        sync_percent = 20;
+        set_span = 2;
+        tag_span = 12;
+      end
+      "writeback_all": begin
+        sync_percent = 5;
+        sweep_per_mille = 5;
+      end
+      "writeback_all_two": op_count = 1_000_000;
+      "write_error": begin
+        fail_percent = 20;
+        sync_percent = 10;
+        sweep_per_mille = 3;
+      end
+      "reset_writeback": begin
+        mid_reset = 1'b1;
+        sync_percent = 5;
+        sweep_per_mille = 5;
+      end
+      "cap_isolation": begin
+        check_caps = 1'b1;
+        latency = 200;
+        rsp_ready_percent = 100;
+        op_count = 4000;
+        isolation_cap = 2;
+        miss_domain = 1;
+        hit_domain = 2;
+        port_enable[1] = 1'b0;
+        dom_cfg[miss_domain].mshr_cap = 6'(isolation_cap);
+        domain_limit[miss_domain] = 2 * isolation_cap;
+      end
       default: $fatal(1, "unknown test %s", test);
     endcase
 
@@ -674,9 +1100,23 @@ module tb_meta_cache;
     rst_n <= 1'b1;
     check_sweep();
 
+    case (test)
+      "writeback": directed_writeback();
+      "writeback_race": directed_race();
+      "writeback_all_two": directed_two_sweeps();
+      "write_error": directed_errors();
+      "cap_isolation": begin
+        // Warm the hit domain's lines, then measure its latency beside the misses
+        for (int line = 0; line < 4; line++) issue(0, McRead, 64'h100_0000 + longint'(line), '0);
+        settle();
+        worst_hit_latency = 0;
+      end
+      default: ;
+    endcase
+
     if (measure) begin
       measure_hits();
-    end else begin
+    end else if (test != "writeback_all_two") begin
       generating = 1'b1;
       if (mid_reset) begin
         while (issued < op_count / 2) @(posedge clk);
@@ -703,6 +1143,30 @@ module tb_meta_cache;
         $error("no dram_error event for %0d injected errors", injected_errors);
       $display("dram_error pulses %0d for %0d injected error beats", dram_error_pulses,
                injected_errors);
+    end
+    if (sync_percent != 0 || sweep_per_mille != 0 || test == "writeback_all_two") begin
+      $display(
+          "%0d write-backs and %0d write-backs of all lines answered, at most %0d of all outstanding, %0d reads and writes answered meanwhile",
+          sync_answers, sweep_answers, most_sweeps_outstanding, answered_during_sweeps);
+      if (sync_percent != 0 && sync_answers == 0) $error("no write-back answered");
+      if (sweep_per_mille != 0 && sweep_answers == 0) $error("no write-back of all lines answered");
+      if (sweep_answers != 0 && answered_during_sweeps == 0) begin
+        $error("no read or write answered while a write-back of all lines was outstanding");
+      end
+    end
+    if (fail_percent != 0) begin
+      $display("dram_error pulses %0d for %0d failed write responses", dram_error_pulses,
+               failed_writes);
+      if (dram_error_pulses != failed_writes) $error("dram_error pulses and failed writes differ");
+    end
+    if (miss_domain >= 0) begin
+      $display("capped domain: %0d answers; worst latency of the other domain's hits %0d cycles",
+               miss_answers, worst_hit_latency);
+      if (miss_answers == 0) $error("capped domain made no progress");
+      if (worst_hit_latency > 40) begin
+        $error("hits of another domain waited %0d cycles behind the capped domain",
+               worst_hit_latency);
+      end
     end
     if (clean_percent != 0) restart_clean();
     clean_and_compare();
