@@ -14,7 +14,10 @@ Each request takes one of eight operation slots. The slot locks both
 candidate buckets of its digest, reads the eight entry lines back to back,
 and then passes through a single decide stage, one slot per cycle. The decide
 stage also compares the digest against all 64 overflow entries, so the
-overflow store changes only there and never needs a lock of its own.
+overflow store changes only there and never needs a lock of its own. The
+slot states, the cache request and answer paths and the response arbiter are
+the common block ``cbg_op_slots``, shared with the block maps. Its ports open
+one clock edge after reset.
 
 .. list-table::
    :header-rows: 1
@@ -40,6 +43,9 @@ overflow store changes only there and never needs a lock of its own.
        block (IdxDone), else IdxMiss. Deleting an entry that an upsert has
        since replaced therefore does nothing.
 
+Every request answers IdxError instead when one of its line reads or its
+line write fails, as described under DRAM errors.
+
 The candidate buckets are ``digest[k-1:0]`` and ``digest[k+31:32]``. When
 both are the same bucket, it is read twice and counted once for the load.
 
@@ -53,7 +59,9 @@ request waits at the port only when all eight slots are busy. Conflicting
 operations therefore take effect in the order in which they were accepted.
 
 The lock is released when the slot's line write is issued to the cache, or
-at the decision when nothing is written. This is safe because the cache
+at the decision when nothing is written. A write of an overflow line keeps
+the lock until the cache has answered it, so that a failed write is undone
+before the next operation on the same buckets is decided. This is safe because the cache
 serves the requests to one line in acceptance order. The answer to a write
 is sent only after the cache has answered the line write, so a caller that
 releases a digest on the answer knows that the entry is in the cache.
@@ -73,6 +81,30 @@ unit waits until it is idle and reads these 64 lines back into the store.
 reset the store therefore holds what it held before. Firmware must clear the
 whole index region, buckets and overflow lines, before the first enable of a
 new index.
+
+DRAM errors
+-----------
+
+A cache answer with ``error`` set means that its data is not used. A slot
+whose line read fails still collects its other lines, and then the decide
+stage answers IdxError without writing a line, changing the overflow store or
+raising table-full. The bucket lock is released at that decision. A failed
+lookup is therefore never reported as a miss, which would let the caller
+allocate a second copy of a stored chunk.
+
+When the write of a decided line fails, the answer is IdxError. The cache has
+dropped the write, so the bucket entry in DRAM keeps its old value. For an
+overflow slot, the unit also puts back the entry that the decision replaced
+(nothing for an insert, the old block for a replace, the deleted entry for a
+delete), so the on-chip store matches the DRAM mirror again. The entry is put
+back only while the slot still holds what the decision wrote. For example, a
+failed delete whose slot has meanwhile been taken by another key's insert
+stays done, and the insert's own mirror write, which the cache orders behind
+the failed one, brings DRAM in line. Operations without a bucket lock
+(IdxReadLoc and IdxDelete of an overflow slot) can see the new entry before a
+failed write is undone.
+
+A failed read during the overflow reload leaves that overflow slot empty.
 
 Numbers for verification
 ------------------------
@@ -105,4 +137,15 @@ order. ``random`` mixes all four operations over 28 keys and 16 buckets.
 store and reaches table full. ``reload`` resets the unit alone after filling
 the overflow store and looks every key up again. ``throughput`` issues a
 lookup every 195 cycles with the cache at 60 cycles and fails if one has to
-wait. Each test ends by comparing the DRAM image with the model.
+wait.
+
+``full`` uses two buckets and upserts 100 keys. It checks that all 8 bucket
+entries and 64 overflow entries are taken and that the remaining upserts
+answer IdxNotIndexed with one table-full pulse each. It then deletes one
+overflow entry and one bucket entry, and after each delete a refused key must
+be placed. The line memory can fail every access to a line, or only its
+writes, and a failed read returns random data. ``dram_error`` fails one bucket
+line and the writes of a whole bucket among random operations.
+``overflow_error`` fails the mirror write of an overflow insert, of a replace
+and of a delete, and checks that later lookups see the store as it was. Each
+test ends by comparing the DRAM image with the model.

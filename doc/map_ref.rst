@@ -35,9 +35,16 @@ Operations
        An empty ring answers MapRingEmpty at once.
    * - MapPush
      - Writes the block at the ring tail, advances the tail and answers MapOk.
+   * - MapL2pSync
+     - Sends McWriteBack for the L2P line of (ns, chunk) and answers MapOk
+       once the cache has answered, or MapError if the cache reports a failed
+       write-back.
+   * - MapSyncAll
+     - Sends McWriteBackAll and answers like MapL2pSync.
 
 Entry positions come from the address bits, so an L2P or ring entry is
-``addr[5:3]`` of its line and a block table entry ``addr[5:4]``.
+``addr[5:3]`` of its line and a block table entry ``addr[5:4]``. Any request
+whose line access fails answers MapError, as described under DRAM errors.
 
 Line locks
 ----------
@@ -45,13 +52,24 @@ Line locks
 Each request takes one of eight slots and waits for every older slot on the
 same line where at least one of the two writes. L2P lookups of one line
 therefore overlap, and operations on other lines run side by side. Operations
-on one line take effect in the order in which they were accepted.
+on one line take effect in the order in which they were accepted. The slot
+states, the cache request and answer paths and the response arbiter are the
+common block ``cbg_op_slots``, which the index uses as well. Its ports open
+one clock edge after reset.
 
 The lock is held from the line read to the issue of the line write, or to the
-read answer when nothing is written. Releasing at the issue keeps counts exact
+read answer when nothing is written. A push holds it until its line write is
+answered, as described under Free ring. Releasing at the issue keeps counts exact
 because the cache serves one line's requests in order. The protocol model
 found a lost count update without the lock. The answer is sent after the
 cache has answered the write.
+
+The two sync operations take no lock and wait for no slot. The cache keeps
+the order of the requests to one line, so a write-back issued after a line
+write covers it. A caller that syncs an L2P line after the answer to its
+MapL2pUpdate therefore gets the new entry into DRAM, even while another slot
+holds the line's lock. A sync can never be held up by a lock, and no
+operation ever waits for a sync.
 
 Free ring
 ---------
@@ -68,15 +86,56 @@ of the ring, whichever comes first. The head moves only when an allocation
 takes a block from the FIFO, so prefetched blocks still count as free in DRAM.
 
 Pushes run one at a time. A push reads the tail's line, writes the block into
-it and advances the tail when its line write is issued. A prefetch read that
-is issued later is ordered behind that write in the cache, and a read issued
-earlier stops at the old tail. The prefetched copy therefore never misses a
-pushed block.
+it and advances the tail when the cache has answered its line write without
+error. The next push waits for that answer, so it reads the line of the new
+tail. A prefetch read only covers entries below the tail as it stood when the
+read was issued, so the prefetched copy never misses a pushed block and
+never holds an entry whose write failed.
 
 An allocation that finds the FIFO empty while the ring is not waits at the
 request port for the prefetch read, which holds other requests for about one
 cache latency. It never waits for blocks that are being freed. When the head
 equals the tail, it answers MapRingEmpty.
+
+DRAM errors
+-----------
+
+A cache answer with ``error`` set means that the unit uses none of the data.
+A failed read ends the operation at once. Nothing is written, the line lock
+is released and the answer is MapError. A failed line write also answers
+MapError. The cache has then dropped the write, so the count, L2P entry or
+location in DRAM keeps its old value. Counts can only stay too high this way,
+never drop too low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Failed access
+     - Outcome
+   * - Read or write of an L2P or block table line
+     - MapError. The entry keeps its old value.
+   * - Block table line of MapAlloc
+     - MapError. The block has already left the ring, so it leaks until
+       firmware rebuilds the block table.
+   * - Ring line read or write of MapPush
+     - MapError. The tail does not move.
+   * - Prefetch read of a ring line
+     - The line is dropped. The unit reloads the ring with its own head and
+       tail, which empties the FIFO and sends the prefetch back to the head,
+       and issues no further prefetch. The next allocation answers MapError
+       without taking a block and restarts the prefetch, so later
+       allocations retry the read. The head has not moved, so no free block
+       is lost.
+   * - Write-back of MapL2pSync or MapSyncAll
+     - MapError.
+
+We answer an allocation with MapError rather than retry inside the unit,
+because an allocation waiting at the request port holds every other request
+behind it, and a line that keeps failing would hang the unit. The internal
+reload waits for a cycle without a push commit, because a load in that cycle
+would lose the tail's step. A ring load by firmware clears a pending prefetch
+failure.
 
 Numbers for verification
 ------------------------
@@ -95,7 +154,7 @@ Numbers for verification
      - count [31:0], domain [35:32], location kind [37:36], bucket [67:38],
        slot [73:68]
    * - Cache request ids
-     - bit 7 prefetch, bits 6:4 slot, bit 3 write
+     - bit 7 prefetch, bits 6:4 slot, bit 3 write (0 for a write-back)
 
 Tests
 -----
@@ -104,10 +163,25 @@ The unit testbench (``dv/unit/map_ref``) drives the unit against a line memory
 that answers in order per line and out of order across lines, and checks every
 answer against a count, L2P and ring model applied in acceptance order. An
 allocation is sent only while no push is unanswered, so the model knows the
-ring. ``random`` mixes all seven operations on 24 blocks in six lines and
-pushes every block whose count reaches zero. ``line_lock`` sends four pins on
-one line in consecutive cycles and fails if a line is read again before its
-write. ``saturate`` covers pins at 2^32 - 2 and 2^32 - 1, a decrement from
-2^32 - 1 and a pin of a dying block. ``ring`` wraps a 13-entry ring many
-times, runs it empty and refills it by pushes. Each test ends by comparing the
-block table, L2P lines, ring pointers and ring entries with the model.
+ring. ``random`` mixes the seven read-modify-write operations on 24 blocks
+in six lines and pushes every block whose count reaches zero. ``line_lock`` sends
+four pins on one line in consecutive cycles and fails if a line is read again
+before its write. ``saturate`` starts a block at 2^32 - 2, so one pin succeeds
+and the next answers MapSaturated. It then overwrites an L2P entry that maps
+the saturated block, decrements the block, pins it back to 2^32 - 1 and
+decrements it again, and checks the final counts and answer counts against
+values worked out by hand. ``ring`` wraps a 13-entry ring many times, runs it
+empty and refills it by pushes.
+
+The line memory can fail every access to a line, or only its writes and
+write-backs. A failed read returns random data. ``dram_error`` fails two block
+table lines and two L2P lines among random operations that include syncs, and
+then fails every McWriteBackAll. ``ring_error`` fails the ring line at the
+head before the ring is loaded, checks that allocations answer MapError until
+the line reads again and the retry succeeds, and then fails one push.
+``sync`` sends MapL2pSync right behind MapL2pUpdate of the same line, among
+other updates and MapSyncAll, and checks that every sync was answered after
+a write-back of its line. The model applies each failure when the request is
+accepted, so failures are switched on only while nothing is in flight. Each
+test ends by comparing the block table, L2P lines, ring pointers and ring
+entries with the model.

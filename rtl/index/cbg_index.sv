@@ -4,7 +4,8 @@
 // metadata cache. A single decide stage resolves one slot per cycle against
 // its lines and the on-chip overflow store, so overflow slots are never
 // handed out twice. A bucket lock is dropped when the line write is issued,
-// because the cache keeps the accesses to one line in order.
+// because the cache keeps the accesses to one line in order, and a failed
+// line access answers IdxError and leaves the overflow store as it was.
 module cbg_index
   import cbg_pkg::*;
 #(
@@ -61,14 +62,12 @@ module cbg_index
     digest_t digest;
   } entry_t;
 
-  typedef enum logic [2:0] {
-    SlotFree,
-    SlotWait,
+  // What a running slot does next
+  typedef enum logic [1:0] {
     SlotRead,
     SlotDecide,
     SlotWrite,
-    SlotWriteWait,
-    SlotRespond
+    SlotWriteWait
   } slot_state_e;
 
   typedef enum logic [1:0] {
@@ -128,39 +127,35 @@ module cbg_index
 
   slot_state_e slot_state      [OpSlots];
   op_ctx_t     slot_ctx        [OpSlots];
-  op_mask_t    slot_deps       [OpSlots];
-  logic        slot_locked     [OpSlots];
   line_mask_t  slot_issue      [OpSlots];
   line_mask_t  slot_pending    [OpSlots];
   line_mask_t  slot_line_valid [OpSlots];
+  logic        slot_failed     [OpSlots];
   logic        slot_match      [OpSlots];
   line_sel_t   slot_match_line [OpSlots];
   block_t      slot_match_block[OpSlots];
   idx_result_e slot_result     [OpSlots];
   logic        slot_write_valid[OpSlots];
+  logic        slot_old_valid  [OpSlots];
+  block_t      slot_old_block  [OpSlots];
 
   logic        loading;
-  op_mask_t    free_vec;
-  op_mask_t    busy_vec;
+  logic        alloc_open;
   op_id_t      alloc_id;
   logic        alloc_fire;
   op_ctx_t     alloc_ctx;
   op_mask_t    alloc_conflicts;
   line_mask_t  alloc_lines;
   op_mask_t    release_vec;
+  op_mask_t    finish_vec;
+  op_mask_t    free_vec;
+  op_mask_t    run_vec;
+  op_mask_t    start_vec;
+  op_mask_t    locked_vec;
+  op_id_t      rsp_id;
+  idx_rsp_t    rsp_data;
 
-  always_comb begin
-    free_vec = '0;
-    busy_vec = '0;
-    alloc_id = '0;
-    for (int slot = OpSlots - 1; slot >= 0; slot--) begin
-      free_vec[slot] = slot_state[slot] == SlotFree;
-      busy_vec[slot] = slot_state[slot] != SlotFree;
-      if (slot_state[slot] == SlotFree) alloc_id = op_id_t'(slot);
-    end
-  end
-
-  assign req_ready  = (free_vec != '0) && !loading;
+  assign req_ready  = alloc_open && !loading;
   assign alloc_fire = req_valid && req_ready;
 
   // Request decode
@@ -188,7 +183,7 @@ module cbg_index
   // Older slots that hold one of the new buckets
   always_comb begin
     for (int slot = 0; slot < OpSlots; slot++) begin
-      alloc_conflicts[slot] = slot_locked[slot] && slot_ctx[slot].keyed && alloc_ctx.keyed &&
+      alloc_conflicts[slot] = locked_vec[slot] && slot_ctx[slot].keyed && alloc_ctx.keyed &&
           (slot_ctx[slot].writer || alloc_ctx.writer) &&
           ((slot_ctx[slot].bucket0 == alloc_ctx.bucket0) ||
            (slot_ctx[slot].bucket0 == alloc_ctx.bucket1) ||
@@ -202,12 +197,8 @@ module cbg_index
   // ---------------------------------------------------------------------------
 
   op_mask_t     issue_want;
-  logic         issue_gnt_valid;
-  op_mask_t     issue_gnt;
   op_id_t       issue_id;
   line_sel_t    issue_line;
-  logic         issue_valid;
-  logic         issue_ready;
   logic         issue_fire;
   mc_req_t      issue_req;
   logic         load_issue;
@@ -217,23 +208,10 @@ module cbg_index
 
   always_comb begin
     for (int slot = 0; slot < OpSlots; slot++) begin
-      issue_want[slot] = ((slot_state[slot] == SlotRead) && (slot_issue[slot] != '0)) ||
-          (slot_state[slot] == SlotWrite);
+      issue_want[slot] = run_vec[slot] && (((slot_state[slot] == SlotRead) &&
+          (slot_issue[slot] != '0)) || (slot_state[slot] == SlotWrite));
     end
   end
-
-  cbg_rr_arb #(
-      .Requesters(OpSlots)
-  ) u_issue_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(issue_want),
-      .hold(1'b0),
-      .accept(issue_fire && !load_issue),
-      .gnt_valid(issue_gnt_valid),
-      .gnt(issue_gnt),
-      .gnt_index(issue_id)
-  );
 
   always_comb begin
     issue_line = '0;
@@ -275,22 +253,6 @@ module cbg_index
     end
   end
 
-  assign issue_valid = load_issue || issue_gnt_valid;
-  assign issue_fire  = issue_valid && issue_ready;
-
-  cbg_skid #(
-      .payload_t(mc_req_t)
-  ) u_mc_req_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(issue_valid),
-      .in_ready(issue_ready),
-      .in_data(issue_req),
-      .out_valid(mc_req_valid),
-      .out_ready(mc_req_ready),
-      .out_data(mc_req)
-  );
-
   // ---------------------------------------------------------------------------
   // Cache responses
   // ---------------------------------------------------------------------------
@@ -303,21 +265,8 @@ module cbg_index
   op_ctx_t   resp_ctx;
   logic      resp_is_reload;
   logic      resp_is_write;
+  logic      resp_for_slot;
   logic      resp_matches;
-
-  assign mc_rsp_ready = 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resp_valid_q <= 1'b0;
-    end else begin
-      resp_valid_q <= mc_rsp_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mc_rsp_valid) resp_q <= mc_rsp;
-  end
 
   assign resp_id = resp_q.id[IdSlotLsb+:OpIdW];
   assign resp_line = resp_q.id[LineSelW-1:0];
@@ -325,8 +274,49 @@ module cbg_index
   assign resp_ctx = slot_ctx[resp_id];
   assign resp_is_reload = resp_q.id[IdReloadBit];
   assign resp_is_write = resp_q.op == McWrite;
+  assign resp_for_slot = resp_valid_q && !resp_is_reload;
   assign resp_matches = resp_entry.valid && (resp_entry.domain == resp_ctx.domain) &&
       (resp_entry.digest == resp_ctx.digest);
+
+  cbg_op_slots #(
+      .Slots(OpSlots),
+      .rsp_t(idx_rsp_t),
+      .mc_req_t(mc_req_t),
+      .mc_rsp_t(mc_rsp_t)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_open(alloc_open),
+      .alloc_id(alloc_id),
+      .alloc_fire(alloc_fire),
+      .alloc_conflicts(alloc_conflicts),
+      .alloc_lock(alloc_ctx.keyed),
+      .alloc_answered(1'b0),
+      .release_vec(release_vec),
+      .finish_vec(finish_vec),
+      .free_vec(free_vec),
+      .run_vec(run_vec),
+      .start_vec(start_vec),
+      .locked_vec(locked_vec),
+      .issue_first(load_issue),
+      .issue_want(issue_want),
+      .issue_id(issue_id),
+      .issue_req(issue_req),
+      .issue_fire(issue_fire),
+      .mc_req_valid(mc_req_valid),
+      .mc_req_ready(mc_req_ready),
+      .mc_req(mc_req),
+      .mc_rsp_valid(mc_rsp_valid),
+      .mc_rsp_ready(mc_rsp_ready),
+      .mc_rsp(mc_rsp),
+      .answer_valid(resp_valid_q),
+      .answer(resp_q),
+      .rsp_id(rsp_id),
+      .rsp_data(rsp_data),
+      .rsp_valid(rsp_valid),
+      .rsp_ready(rsp_ready),
+      .rsp(rsp)
+  );
 
   // ---------------------------------------------------------------------------
   // Overflow store
@@ -351,11 +341,35 @@ module cbg_index
   overflow_id_t                       store_index;
   entry_t                             store_entry;
   logic                               reload_we;
+  logic                               restore_we;
+  overflow_id_t                       restore_slot;
+  entry_t                             restore_entry;
 
-  // The reload and the decide stage never write in the same cycle
-  assign store_we = overflow_we || reload_we;
-  assign store_index = reload_we ? overflow_id_t'(resp_q.id) : overflow_index;
-  assign store_entry = reload_we ? entry_t'(resp_q.rdata[EntryW-1:0]) : overflow_entry;
+  // A failed mirror write puts back the entry that its decision replaced,
+  // unless a later decision has changed the slot again. The decide stage is
+  // held for that cycle, and the reload runs only while no slot is busy, so
+  // the three writers never meet.
+  assign restore_we = resp_for_slot && resp_is_write && resp_q.error &&
+      (resp_ctx.loc.kind == LocOverflow) &&
+      (overflow_valid[restore_slot] == slot_write_valid[resp_id]);
+  assign restore_slot = resp_ctx.loc.slot[OverflowIdW-1:0];
+  assign restore_entry = entry_t'({
+    slot_old_valid[resp_id], resp_ctx.domain, slot_old_block[resp_id], resp_ctx.digest
+  });
+
+  // A failed reload read leaves its overflow slot empty
+  always_comb begin
+    store_we = overflow_we || reload_we || restore_we;
+    store_index = overflow_index;
+    store_entry = overflow_entry;
+    if (reload_we) begin
+      store_index = overflow_id_t'(resp_q.id);
+      store_entry = resp_q.error ? '0 : entry_t'(resp_q.rdata[EntryW-1:0]);
+    end else if (restore_we) begin
+      store_index = restore_slot;
+      store_entry = restore_entry;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,7 +405,7 @@ module cbg_index
   logic         [1:0] decide_free_entry;
   overflow_id_t       decide_loc_slot;
 
-  slot_state_e        decide_state;
+  logic               decide_write;
   idx_result_e        decide_result;
   block_t             decide_block;
   index_loc_t         decide_loc;
@@ -402,7 +416,7 @@ module cbg_index
 
   always_comb begin
     for (int slot = 0; slot < OpSlots; slot++) begin
-      decide_want[slot] = slot_state[slot] == SlotDecide;
+      decide_want[slot] = run_vec[slot] && (slot_state[slot] == SlotDecide) && !restore_we;
     end
   end
 
@@ -460,7 +474,7 @@ module cbg_index
   end
 
   always_comb begin
-    decide_state = SlotRespond;
+    decide_write = 1'b0;
     decide_result = IdxMiss;
     decide_block = decide_ctx.block;
     decide_loc = decide_ctx.loc;
@@ -491,7 +505,7 @@ module cbg_index
 
       IdxUpsert: begin
         decide_result = IdxDone;
-        decide_state  = SlotWrite;
+        decide_write  = 1'b1;
         if (slot_match[decide_id]) begin
           decide_loc = '{
               kind: LocBucket,
@@ -514,7 +528,7 @@ module cbg_index
           decide_loc = '{kind: LocOverflow, bucket: '0, slot: 6'(overflow_free_index)};
         end else begin
           decide_result = IdxNotIndexed;
-          decide_state = SlotRespond;
+          decide_write = 1'b0;
           decide_loc = '{kind: LocNone, bucket: '0, slot: '0};
           decide_table_full = 1'b1;
         end
@@ -542,13 +556,13 @@ module cbg_index
         if (decide_ctx.loc.kind == LocBucket) begin
           if (decide_lines[0] && (slot_match_block[decide_id] == decide_ctx.block)) begin
             decide_result = IdxDone;
-            decide_state  = SlotWrite;
+            decide_write  = 1'b1;
           end
         end else if (decide_ctx.loc.kind == LocOverflow) begin
           if (overflow_valid[decide_loc_slot] &&
               (overflow_block[decide_loc_slot] == decide_ctx.block)) begin
             decide_result = IdxDone;
-            decide_state = SlotWrite;
+            decide_write = 1'b1;
             decide_domain = overflow_domain[decide_loc_slot];
             decide_digest = overflow_digest[decide_loc_slot];
             overflow_we = 1'b1;
@@ -558,6 +572,18 @@ module cbg_index
         end
       end
     endcase
+
+    // A failed line read decides nothing
+    if (slot_failed[decide_id]) begin
+      decide_result = IdxError;
+      decide_write = 1'b0;
+      decide_block = decide_ctx.block;
+      decide_loc = decide_ctx.loc;
+      decide_domain = decide_ctx.domain;
+      decide_digest = decide_ctx.digest;
+      decide_table_full = 1'b0;
+      overflow_we = 1'b0;
+    end
 
     if (!decide_valid) begin
       overflow_we = 1'b0;
@@ -592,7 +618,7 @@ module cbg_index
           if (glb_cfg.enable && !enable_q) load_state <= LoadDrain;
         end
         LoadDrain: begin
-          if ((busy_vec == '0) && !rsp_valid) begin
+          if ((free_vec == '1) && !rsp_valid) begin
             load_state <= LoadIssue;
             load_issued <= '0;
             load_answered <= '0;
@@ -616,88 +642,56 @@ module cbg_index
   // Responses
   // ---------------------------------------------------------------------------
 
-  op_mask_t rsp_want;
-  logic     rsp_gnt_valid;
-  op_mask_t rsp_gnt;
-  op_id_t   rsp_id;
-  logic     rsp_in_ready;
-  logic     rsp_fire;
-  idx_rsp_t rsp_data;
-
-  always_comb begin
-    for (int slot = 0; slot < OpSlots; slot++) begin
-      rsp_want[slot] = slot_state[slot] == SlotRespond;
-    end
-  end
-
-  cbg_rr_arb #(
-      .Requesters(OpSlots)
-  ) u_rsp_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rsp_want),
-      .hold(1'b0),
-      .accept(rsp_fire),
-      .gnt_valid(rsp_gnt_valid),
-      .gnt(rsp_gnt),
-      .gnt_index(rsp_id)
-  );
-
-  assign rsp_fire = rsp_gnt_valid && rsp_in_ready;
-
   always_comb begin
     rsp_data = '0;
     rsp_data.tag = slot_ctx[rsp_id].tag;
     rsp_data.result = slot_result[rsp_id];
     rsp_data.loc = slot_ctx[rsp_id].loc;
-    if (slot_result[rsp_id] != IdxMiss) begin
+    if ((slot_result[rsp_id] != IdxMiss) && (slot_result[rsp_id] != IdxError)) begin
       rsp_data.domain = slot_ctx[rsp_id].domain;
       rsp_data.digest = slot_ctx[rsp_id].digest;
       rsp_data.block  = slot_ctx[rsp_id].block;
     end
   end
 
-  cbg_skid #(
-      .payload_t(idx_rsp_t)
-  ) u_rsp_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(rsp_gnt_valid),
-      .in_ready(rsp_in_ready),
-      .in_data(rsp_data),
-      .out_valid(rsp_valid),
-      .out_ready(rsp_ready),
-      .out_data(rsp)
-  );
-
   // ---------------------------------------------------------------------------
   // Slot updates
   // ---------------------------------------------------------------------------
 
-  // Locks end at the write issue, or at the decision when nothing is written
+  logic write_issued;
+  logic write_answered;
+
+  assign write_issued   = issue_fire && !load_issue && issue_is_write;
+  assign write_answered = resp_for_slot && resp_is_write;
+
+  // Locks end at the write issue, or at the decision when nothing is written.
+  // An overflow write keeps its lock until its answer, so that a failed one
+  // is put back before another operation on the key decides.
   always_comb begin
     release_vec = '0;
-    if (issue_fire && !load_issue && issue_is_write) release_vec[issue_id] = 1'b1;
-    if (decide_valid && (decide_state == SlotRespond)) release_vec[decide_id] = 1'b1;
+    if (write_issued && (issue_ctx.loc.kind != LocOverflow)) release_vec[issue_id] = 1'b1;
+    if (write_answered && (resp_ctx.loc.kind == LocOverflow)) release_vec[resp_id] = 1'b1;
+    if (decide_valid && !decide_write) release_vec[decide_id] = 1'b1;
+  end
+
+  always_comb begin
+    finish_vec = '0;
+    if (write_answered) finish_vec[resp_id] = 1'b1;
+    if (decide_valid && !decide_write) finish_vec[decide_id] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int slot = 0; slot < OpSlots; slot++) begin
-        slot_state[slot] <= SlotFree;
-        slot_deps[slot] <= '0;
-        slot_locked[slot] <= 1'b0;
-        slot_issue[slot] <= '0;
+        slot_state[slot]   <= SlotRead;
+        slot_issue[slot]   <= '0;
         slot_pending[slot] <= '0;
+        slot_failed[slot]  <= 1'b0;
       end
     end else begin
       for (int slot = 0; slot < OpSlots; slot++) begin
-        slot_deps[slot] <= slot_deps[slot] & ~release_vec;
-        if (release_vec[slot]) slot_locked[slot] <= 1'b0;
-        if ((slot_state[slot] == SlotWait) && ((slot_deps[slot] & ~release_vec) == '0)) begin
-          slot_state[slot] <= (slot_issue[slot] != '0) ? SlotRead : SlotDecide;
-        end
-        if ((slot_state[slot] == SlotRead) && (slot_issue[slot] == '0) &&
+        if (start_vec[slot]) slot_state[slot] <= (slot_issue[slot] != '0) ? SlotRead : SlotDecide;
+        if (run_vec[slot] && (slot_state[slot] == SlotRead) && (slot_issue[slot] == '0) &&
             (slot_pending[slot] == '0)) begin
           slot_state[slot] <= SlotDecide;
         end
@@ -714,34 +708,26 @@ module cbg_index
       end
 
       // Answers
-      if (resp_valid_q && !resp_is_reload) begin
-        if (resp_is_write) begin
-          slot_state[resp_id] <= SlotRespond;
-        end else begin
-          slot_pending[resp_id][resp_line] <= 1'b0;
-        end
+      if (resp_for_slot && !resp_is_write) begin
+        slot_pending[resp_id][resp_line] <= 1'b0;
+        if (resp_q.error) slot_failed[resp_id] <= 1'b1;
       end
 
       // Decision
-      if (decide_valid) slot_state[decide_id] <= decide_state;
-
-      // Response sent
-      if (rsp_fire) slot_state[rsp_id] <= SlotFree;
+      if (decide_valid && decide_write) slot_state[decide_id] <= SlotWrite;
 
       // New operation
       if (alloc_fire) begin
-        slot_state[alloc_id] <= SlotWait;
-        slot_deps[alloc_id] <= alloc_conflicts & ~release_vec;
-        slot_locked[alloc_id] <= alloc_ctx.keyed;
-        slot_issue[alloc_id] <= alloc_lines;
+        slot_issue[alloc_id]   <= alloc_lines;
         slot_pending[alloc_id] <= '0;
+        slot_failed[alloc_id]  <= 1'b0;
       end
     end
   end
 
   // Slot data
   always_ff @(posedge clk) begin
-    if (resp_valid_q && !resp_is_reload && !resp_is_write) begin
+    if (resp_for_slot && !resp_is_write) begin
       slot_line_valid[resp_id][resp_line] <= resp_entry.valid;
       if ((resp_ctx.op == IdxReadLoc) || (resp_ctx.op == IdxDelete)) begin
         slot_match_block[resp_id] <= resp_entry.block;
@@ -754,9 +740,13 @@ module cbg_index
       end
     end
 
+    if (write_answered && resp_q.error) slot_result[resp_id] <= IdxError;
+
     if (decide_valid) begin
       slot_result[decide_id] <= decide_result;
       slot_write_valid[decide_id] <= decide_write_valid;
+      slot_old_valid[decide_id] <= overflow_valid[overflow_index];
+      slot_old_block[decide_id] <= overflow_block[overflow_index];
       slot_ctx[decide_id].block <= decide_block;
       slot_ctx[decide_id].loc <= decide_loc;
       slot_ctx[decide_id].domain <= decide_domain;
@@ -785,27 +775,16 @@ module cbg_index
 
   // Firmware restore of the overflow store through table writes is reserved
   logic unused_inputs;
-  assign unused_inputs = ^{tbl_wr_valid, tbl_wr, rsp_gnt, decide_gnt, issue_gnt, resp_q.error,
+  assign unused_inputs = ^{tbl_wr_valid, tbl_wr, decide_gnt, locked_vec, restore_entry.valid,
                            resp_q.rdata[LineW-1:EntryW], glb_cfg, issue_ctx, resp_ctx, decide_ctx};
 
 `ifndef SYNTHESIS
-  // Handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) mc_req_valid && !mc_req_ready |=> mc_req_valid
-                   && $stable(
-      mc_req
-  ))
-  else $error("cache request changed before it was taken");
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && !rsp_ready |=> rsp_valid && $stable(
-      rsp
-  ))
-  else $error("response changed before it was taken");
-
   // Answers arrive only for requests in flight
   assert property (@(posedge clk) disable iff (!rst_n) resp_valid_q && !resp_is_reload
                    && !resp_is_write |-> slot_pending[resp_id][resp_line])
   else $error("read answer for a line that was not read");
   assert property (@(posedge clk) disable iff (!rst_n) resp_valid_q && !resp_is_reload
-                   && resp_is_write |-> slot_state[resp_id] == SlotWriteWait)
+                   && resp_is_write |-> run_vec[resp_id] && slot_state[resp_id] == SlotWriteWait)
   else $error("write answer for a slot that did not write");
   assert property (@(posedge clk) disable iff (!rst_n) reload_we |-> load_state != LoadIdle)
   else $error("reload answer outside a reload");
@@ -814,18 +793,16 @@ module cbg_index
   assert property (@(posedge clk) disable iff (!rst_n) loading |-> !req_ready)
   else $error("request accepted during the overflow reload");
 
-  // A slot waits only on busy slots
-  for (genvar slot = 0; slot < OpSlots; slot++) begin : g_slot_checks
-    assert property (@(posedge clk) disable iff (!rst_n) (slot_deps[slot] & free_vec) == '0)
-    else $error("slot waits on a free slot");
-    assert property (@(posedge clk) disable iff (!rst_n) slot_state[slot] == SlotFree |-> !slot_locked[
-        slot])
-    else $error("free slot holds a lock");
-  end
-
   // Overflow store writes are exclusive
-  assert property (@(posedge clk) disable iff (!rst_n) !(overflow_we && reload_we))
-  else $error("decision and reload write the overflow store together");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {overflow_we, reload_we, restore_we}
+  ))
+  else $error("two writers of the overflow store in one cycle");
+
+  // A failed read leaves the overflow store alone
+  assert property (@(posedge clk) disable iff (!rst_n) decide_valid && slot_failed[decide_id] |->
+                   !overflow_we && decide_result == IdxError)
+  else $error("operation decided on a failed line read");
 `endif
 
 endmodule

@@ -1,10 +1,10 @@
 // L2P tables, block table with reference counts, and the free-block ring, all
 // as read-modify-writes of 64-byte lines through the metadata cache. Each
-// request takes one of OpSlots slots and waits only for older slots that
-// lock its line, so operations on other lines run side by side. A line lock
-// is dropped when the line write is issued, because the cache keeps the
-// accesses to one line in order. Allocations are answered from the ring
-// prefetch FIFO.
+// request takes an operation slot and waits only for older slots that lock
+// its line, so operations on other lines run side by side. A line lock is
+// dropped when the line write is issued, because the cache keeps the accesses
+// to one line in order. Allocations are answered from the ring prefetch FIFO,
+// and the two sync operations pass a write-back request to the cache.
 module cbg_map_ref
   import cbg_pkg::*;
 #(
@@ -39,7 +39,6 @@ module cbg_map_ref
 
   localparam int unsigned OpSlots = 8;
   localparam int unsigned OpIdW = $clog2(OpSlots);
-  localparam int unsigned LineAddrW = DramAddrW - 6;
   localparam int unsigned PrefetchDepth = 16;
 
   // Entry fields
@@ -56,18 +55,17 @@ module cbg_map_ref
 
   typedef logic [OpIdW-1:0] op_id_t;
   typedef logic [OpSlots-1:0] op_mask_t;
-  typedef logic [LineAddrW-1:0] line_addr_t;
   typedef logic [CountW-1:0] count_t;
 
+  // What a running slot does next
   typedef enum logic [2:0] {
-    SlotFree,
-    SlotWait,
-    SlotRead,
-    SlotReadWait,
-    SlotWrite,
-    SlotWriteWait,
-    SlotRespond
-  } slot_state_e;
+    PhaseRead,
+    PhaseReadWait,
+    PhaseWrite,
+    PhaseWriteWait,
+    PhaseSync,
+    PhaseSyncWait
+  } phase_e;
 
   typedef struct packed {
     tag_t       tag;
@@ -79,6 +77,7 @@ module cbg_map_ref
     dram_addr_t addr;
     logic       writer;
     logic       push;
+    logic       sync;
   } op_ctx_t;
 
   // Block table location field order is {slot, bucket, kind}
@@ -102,6 +101,15 @@ module cbg_map_ref
   block_t      ring_pop_block;
   logic        ring_pop;
   logic        ring_empty;
+  logic        ring_failed;
+  logic        ring_retry;
+  logic        ring_error_held;
+  logic        ring_rewind;
+  logic        ring_drop;
+  logic        issue_ring;
+  logic        ring_load;
+  block_t      ring_next_head;
+  block_t      ring_next_tail;
   logic        ring_fetch_valid;
   logic        ring_fetch_ready;
   dram_addr_t  ring_fetch_addr;
@@ -109,42 +117,51 @@ module cbg_map_ref
   logic        ring_push_commit;
 
   // ---------------------------------------------------------------------------
-  // Slot table
+  // Slots
   // ---------------------------------------------------------------------------
 
-  slot_state_e slot_state       [OpSlots];
+  phase_e      slot_phase       [OpSlots];
   op_ctx_t     slot_ctx         [OpSlots];
-  op_mask_t    slot_deps        [OpSlots];
-  logic        slot_locked      [OpSlots];
   line_t       slot_line        [OpSlots];
   map_result_e slot_result      [OpSlots];
 
-  op_mask_t    free_vec;
-  op_mask_t    release_vec;
+  logic        alloc_open;
   op_id_t      alloc_id;
   logic        alloc_fire;
   logic        alloc_stall;
-  logic        alloc_ring_empty;
+  logic        alloc_answered;
+  map_result_e alloc_result;
   op_ctx_t     alloc_ctx;
   op_mask_t    alloc_conflicts;
   dram_addr_t  l2p_addr;
   dram_addr_t  blk_addr;
 
-  always_comb begin
-    free_vec = '0;
-    alloc_id = '0;
-    for (int slot = OpSlots - 1; slot >= 0; slot--) begin
-      free_vec[slot] = slot_state[slot] == SlotFree;
-      if (slot_state[slot] == SlotFree) alloc_id = op_id_t'(slot);
-    end
-  end
+  op_mask_t    release_vec;
+  op_mask_t    finish_vec;
+  op_mask_t    free_vec;
+  op_mask_t    run_vec;
+  op_mask_t    start_vec;
+  op_mask_t    locked_vec;
 
-  // An allocation waits only for a prefetch in flight, never for pushes
-  assign alloc_stall = (req.op == MapAlloc) && !ring_pop_valid && !ring_empty;
-  assign alloc_ring_empty = (req.op == MapAlloc) && !ring_pop_valid;
-  assign req_ready = (free_vec != '0) && !alloc_stall && !ring_load_valid;
+  op_mask_t    issue_want;
+  op_id_t      issue_id;
+  logic        issue_fire;
+  mc_req_t     issue_req;
+  logic        answer_valid;
+  mc_rsp_t     answer;
+  op_id_t      rsp_id;
+  map_rsp_t    rsp_data;
+
+  // An allocation waits only for a prefetch in flight, never for pushes. One
+  // that finds the FIFO empty after a failed ring read answers MapError and
+  // lets the prefetch retry.
+  assign alloc_stall = (req.op == MapAlloc) && !ring_pop_valid && !ring_empty && !ring_failed;
+  assign alloc_answered = (req.op == MapAlloc) && !ring_pop_valid;
+  assign alloc_result = ring_empty ? MapRingEmpty : MapError;
+  assign req_ready = alloc_open && !alloc_stall && !ring_load;
   assign alloc_fire = req_valid && req_ready;
   assign ring_pop = alloc_fire && (req.op == MapAlloc) && ring_pop_valid;
+  assign ring_retry = alloc_fire && alloc_answered;
 
   // Request decode
   assign l2p_addr = ns_cfg[req.ns].l2p_base + DramAddrW'({req.chunk, 3'b0});
@@ -156,71 +173,97 @@ module cbg_map_ref
     alloc_ctx.entry = req.entry;
     alloc_ctx.block = (req.op == MapAlloc) ? ring_pop_block : req.block;
     alloc_ctx.loc = req.loc;
-    alloc_ctx.writer = req.op != MapL2pLookup;
+    alloc_ctx.sync = (req.op == MapL2pSync) || (req.op == MapSyncAll);
+    alloc_ctx.writer = (req.op != MapL2pLookup) && !alloc_ctx.sync;
     alloc_ctx.push = req.op == MapPush;
     blk_addr = glb_cfg.blk_table_base + DramAddrW'({alloc_ctx.block, 4'b0});
-    if ((req.op == MapL2pLookup) || (req.op == MapL2pUpdate)) begin
-      alloc_ctx.addr = l2p_addr;
-    end else begin
-      alloc_ctx.addr = blk_addr;
-    end
+    case (req.op)
+      MapL2pLookup, MapL2pUpdate, MapL2pSync: alloc_ctx.addr = l2p_addr;
+      MapSyncAll: alloc_ctx.addr = '0;
+      default: alloc_ctx.addr = blk_addr;
+    endcase
   end
 
-  // Older slots on the same line, and older pushes for a push
+  // Older slots on the same line, and older pushes for a push. A sync takes
+  // no lock and waits for nothing, because the cache orders it per line.
   always_comb begin
     for (int slot = 0; slot < OpSlots; slot++) begin
-      if (alloc_ctx.push || slot_ctx[slot].push) begin
-        alloc_conflicts[slot] = slot_locked[slot] && alloc_ctx.push && slot_ctx[slot].push;
+      if (alloc_ctx.sync) begin
+        alloc_conflicts[slot] = 1'b0;
+      end else if (alloc_ctx.push || slot_ctx[slot].push) begin
+        alloc_conflicts[slot] = locked_vec[slot] && alloc_ctx.push && slot_ctx[slot].push;
       end else begin
-        alloc_conflicts[slot] = slot_locked[slot] && (alloc_ctx.writer || slot_ctx[slot].writer) &&
+        alloc_conflicts[slot] = locked_vec[slot] && (alloc_ctx.writer || slot_ctx[slot].writer) &&
             (slot_ctx[slot].addr[DramAddrW-1:6] == alloc_ctx.addr[DramAddrW-1:6]);
       end
     end
   end
 
+  cbg_op_slots #(
+      .Slots(OpSlots),
+      .rsp_t(map_rsp_t),
+      .mc_req_t(mc_req_t),
+      .mc_rsp_t(mc_rsp_t)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_open(alloc_open),
+      .alloc_id(alloc_id),
+      .alloc_fire(alloc_fire),
+      .alloc_conflicts(alloc_conflicts),
+      .alloc_lock(!alloc_ctx.sync),
+      .alloc_answered(alloc_answered),
+      .release_vec(release_vec),
+      .finish_vec(finish_vec),
+      .free_vec(free_vec),
+      .run_vec(run_vec),
+      .start_vec(start_vec),
+      .locked_vec(locked_vec),
+      .issue_first(issue_ring),
+      .issue_want(issue_want),
+      .issue_id(issue_id),
+      .issue_req(issue_req),
+      .issue_fire(issue_fire),
+      .mc_req_valid(mc_req_valid),
+      .mc_req_ready(mc_req_ready),
+      .mc_req(mc_req),
+      .mc_rsp_valid(mc_rsp_valid),
+      .mc_rsp_ready(mc_rsp_ready),
+      .mc_rsp(mc_rsp),
+      .answer_valid(answer_valid),
+      .answer(answer),
+      .rsp_id(rsp_id),
+      .rsp_data(rsp_data),
+      .rsp_valid(rsp_valid),
+      .rsp_ready(rsp_ready),
+      .rsp(rsp)
+  );
+
   // ---------------------------------------------------------------------------
   // Cache requests
   // ---------------------------------------------------------------------------
 
-  op_mask_t   issue_want;
-  logic       issue_gnt_valid;
-  op_mask_t   issue_gnt;
-  op_id_t     issue_id;
-  logic       issue_valid;
-  logic       issue_ready;
-  logic       issue_fire;
-  logic       issue_ring;
-  logic       issue_is_write;
+  phase_e     issue_phase;
   op_ctx_t    issue_ctx;
   dram_addr_t issue_addr;
   dram_addr_t push_addr;
-  mc_req_t    issue_req;
+  logic       slot_issued;
 
   always_comb begin
     for (int slot = 0; slot < OpSlots; slot++) begin
-      issue_want[slot] = (slot_state[slot] == SlotRead) || (slot_state[slot] == SlotWrite);
+      issue_want[slot] = run_vec[slot] && ((slot_phase[slot] == PhaseRead) ||
+          (slot_phase[slot] == PhaseWrite) || (slot_phase[slot] == PhaseSync));
     end
   end
 
-  cbg_rr_arb #(
-      .Requesters(OpSlots)
-  ) u_issue_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(issue_want),
-      .hold(1'b0),
-      .accept(issue_fire && !issue_ring),
-      .gnt_valid(issue_gnt_valid),
-      .gnt(issue_gnt),
-      .gnt_index(issue_id)
-  );
-
   // Pushes are one at a time, so a push reads the line of the tail as it is now
   assign push_addr = glb_cfg.ring_base + DramAddrW'({ring_tail, 3'b0});
-  assign issue_ring = ring_fetch_valid;
+  assign issue_ring = ring_fetch_valid && !ring_failed;
   assign issue_ctx = slot_ctx[issue_id];
-  assign issue_is_write = slot_state[issue_id] == SlotWrite;
-  assign issue_addr = (issue_ctx.push && !issue_is_write) ? push_addr : issue_ctx.addr;
+  assign issue_phase = slot_phase[issue_id];
+  assign issue_addr = (issue_ctx.push && (issue_phase == PhaseRead)) ? push_addr : issue_ctx.addr;
+  assign slot_issued = issue_fire && !issue_ring;
+  assign ring_fetch_ready = issue_fire && !ring_failed;
 
   always_comb begin
     issue_req = '0;
@@ -229,45 +272,32 @@ module cbg_map_ref
       issue_req.addr = ring_fetch_addr;
     end else begin
       issue_req.id[IdSlotLsb+:OpIdW] = issue_id;
-      issue_req.id[IdWriteBit] = issue_is_write;
-      issue_req.op = issue_is_write ? McWrite : McRead;
-      issue_req.addr = {issue_addr[DramAddrW-1:6], 6'b0};
+      issue_req.id[IdWriteBit] = issue_phase == PhaseWrite;
+      case (issue_phase)
+        PhaseWrite: issue_req.op = McWrite;
+        PhaseSync: issue_req.op = (issue_ctx.op == MapSyncAll) ? McWriteBackAll : McWriteBack;
+        default: issue_req.op = McRead;
+      endcase
+      issue_req.addr   = {issue_addr[DramAddrW-1:6], 6'b0};
       issue_req.domain = issue_ctx.domain;
-      issue_req.wdata = slot_line[issue_id];
+      issue_req.wdata  = slot_line[issue_id];
     end
   end
 
-  assign issue_valid = issue_ring || issue_gnt_valid;
-  assign issue_fire = issue_valid && issue_ready;
-  assign ring_fetch_ready = issue_ready;
-
-  cbg_skid #(
-      .payload_t(mc_req_t)
-  ) u_mc_req_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(issue_valid),
-      .in_ready(issue_ready),
-      .in_data(issue_req),
-      .out_valid(mc_req_valid),
-      .out_ready(mc_req_ready),
-      .out_data(mc_req)
-  );
-
   // ---------------------------------------------------------------------------
-  // Cache responses and the modify step
+  // Cache answers and the modify step
   // ---------------------------------------------------------------------------
 
-  logic                      resp_valid_q;
-  mc_rsp_t                   resp_q;
-  op_id_t                    resp_id;
-  logic                      resp_is_ring;
-  op_ctx_t                   resp_ctx;
-  logic        [        2:0] resp_l2p_sel;
-  logic        [        1:0] resp_blk_sel;
-  logic        [L2pBits-1:0] resp_l2p;
-  logic        [BlkBits-1:0] resp_blk;
-  count_t                    resp_count;
+  op_id_t                    answer_id;
+  logic                      answer_is_ring;
+  logic                      answer_for_slot;
+  phase_e                    answer_phase;
+  op_ctx_t                   answer_ctx;
+  logic        [        2:0] answer_l2p_sel;
+  logic        [        1:0] answer_blk_sel;
+  logic        [L2pBits-1:0] answer_l2p;
+  logic        [BlkBits-1:0] answer_blk;
+  count_t                    answer_count;
 
   line_t                     modify_line;
   map_result_e               modify_result;
@@ -275,118 +305,87 @@ module cbg_map_ref
   l2p_entry_t                modify_entry;
   index_loc_t                modify_loc;
 
-  assign mc_rsp_ready = 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resp_valid_q <= 1'b0;
-    end else begin
-      resp_valid_q <= mc_rsp_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mc_rsp_valid) resp_q <= mc_rsp;
-  end
-
-  assign resp_id = resp_q.id[IdSlotLsb+:OpIdW];
-  assign resp_is_ring = resp_q.id[IdRingBit];
-  assign resp_ctx = slot_ctx[resp_id];
-  assign resp_l2p_sel = resp_ctx.addr[5:3];
-  assign resp_blk_sel = resp_ctx.addr[5:4];
-  assign resp_l2p = resp_q.rdata[L2pBits*resp_l2p_sel+:L2pBits];
-  assign resp_blk = resp_q.rdata[BlkBits*resp_blk_sel+:BlkBits];
-  assign resp_count = resp_blk[CountW-1:0];
-  assign ring_fill_valid = resp_valid_q && resp_is_ring;
+  assign answer_id = answer.id[IdSlotLsb+:OpIdW];
+  assign answer_is_ring = answer.id[IdRingBit];
+  assign answer_for_slot = answer_valid && !answer_is_ring;
+  assign answer_phase = slot_phase[answer_id];
+  assign answer_ctx = slot_ctx[answer_id];
+  assign answer_l2p_sel = answer_ctx.addr[5:3];
+  assign answer_blk_sel = answer_ctx.addr[5:4];
+  assign answer_l2p = answer.rdata[L2pBits*answer_l2p_sel+:L2pBits];
+  assign answer_blk = answer.rdata[BlkBits*answer_blk_sel+:BlkBits];
+  assign answer_count = answer_blk[CountW-1:0];
+  assign ring_fill_valid = (answer_valid && answer_is_ring && !answer.error) || ring_drop;
 
   always_comb begin
-    modify_line = resp_q.rdata;
+    modify_line = answer.rdata;
     modify_result = MapOk;
     modify_write = 1'b1;
-    modify_entry = l2p_entry_t'(resp_l2p[MapStateLsb+1:0]);
-    modify_loc = resp_ctx.loc;
+    modify_entry = l2p_entry_t'(answer_l2p[MapStateLsb+1:0]);
+    modify_loc = answer_ctx.loc;
 
-    case (resp_ctx.op)
+    case (answer_ctx.op)
       MapL2pLookup: begin
         modify_write = 1'b0;
       end
 
       MapL2pUpdate: begin
-        modify_line[L2pBits*resp_l2p_sel+:L2pBits] = L2pBits'(resp_ctx.entry);
+        modify_line[L2pBits*answer_l2p_sel+:L2pBits] = L2pBits'(answer_ctx.entry);
       end
 
       MapPin: begin
-        if (resp_count == '0) begin
+        if (answer_count == '0) begin
           modify_result = MapDying;
           modify_write  = 1'b0;
-        end else if (resp_count == '1) begin
+        end else if (answer_count == '1) begin
           modify_result = MapSaturated;
           modify_write  = 1'b0;
         end else begin
-          modify_line[BlkBits*resp_blk_sel+:CountW] = resp_count + 1'b1;
+          modify_line[BlkBits*answer_blk_sel+:CountW] = answer_count + 1'b1;
         end
       end
 
       MapDecrement: begin
-        modify_loc = loc_from_entry(resp_blk[BlkLocLsb+:BlkLocW]);
-        if (resp_count == '0) begin
+        modify_loc = loc_from_entry(answer_blk[BlkLocLsb+:BlkLocW]);
+        if (answer_count == '0) begin
           modify_result = MapError;
           modify_write  = 1'b0;
         end else begin
-          if (resp_count == count_t'(1)) modify_result = MapReachedZero;
-          modify_line[BlkBits*resp_blk_sel+:CountW] = resp_count - 1'b1;
+          if (answer_count == count_t'(1)) modify_result = MapReachedZero;
+          modify_line[BlkBits*answer_blk_sel+:CountW] = answer_count - 1'b1;
         end
       end
 
       MapSetLoc: begin
-        modify_line[BlkBits*resp_blk_sel+BlkLocLsb+:BlkLocW] = loc_to_entry(resp_ctx.loc);
+        modify_line[BlkBits*answer_blk_sel+BlkLocLsb+:BlkLocW] = loc_to_entry(answer_ctx.loc);
       end
 
       MapAlloc: begin
         modify_loc = '{kind: LocNone, bucket: '0, slot: '0};
-        modify_line[BlkBits*resp_blk_sel+:BlkBits] = BlkBits'({
-          loc_to_entry(modify_loc), resp_ctx.domain, count_t'(1)
+        modify_line[BlkBits*answer_blk_sel+:BlkBits] = BlkBits'({
+          loc_to_entry(modify_loc), answer_ctx.domain, count_t'(1)
         });
       end
 
+      MapPush: begin
+        modify_line[L2pBits*answer_l2p_sel+:L2pBits] = L2pBits'(answer_ctx.block);
+      end
+
       default: begin
-        modify_line[L2pBits*resp_l2p_sel+:L2pBits] = L2pBits'(resp_ctx.block);
+        modify_write = 1'b0;
       end
     endcase
+
+    // A failed read changes nothing and writes nothing
+    if (answer.error) begin
+      modify_result = MapError;
+      modify_write  = 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------
-
-  op_mask_t rsp_want;
-  logic     rsp_gnt_valid;
-  op_mask_t rsp_gnt;
-  op_id_t   rsp_id;
-  logic     rsp_in_ready;
-  logic     rsp_fire;
-  map_rsp_t rsp_data;
-
-  always_comb begin
-    for (int slot = 0; slot < OpSlots; slot++) begin
-      rsp_want[slot] = slot_state[slot] == SlotRespond;
-    end
-  end
-
-  cbg_rr_arb #(
-      .Requesters(OpSlots)
-  ) u_rsp_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rsp_want),
-      .hold(1'b0),
-      .accept(rsp_fire),
-      .gnt_valid(rsp_gnt_valid),
-      .gnt(rsp_gnt),
-      .gnt_index(rsp_id)
-  );
-
-  assign rsp_fire = rsp_gnt_valid && rsp_in_ready;
 
   always_comb begin
     rsp_data = '0;
@@ -397,103 +396,114 @@ module cbg_map_ref
     rsp_data.loc = slot_ctx[rsp_id].loc;
   end
 
-  cbg_skid #(
-      .payload_t(map_rsp_t)
-  ) u_rsp_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(rsp_gnt_valid),
-      .in_ready(rsp_in_ready),
-      .in_data(rsp_data),
-      .out_valid(rsp_valid),
-      .out_ready(rsp_ready),
-      .out_data(rsp)
-  );
-
   // ---------------------------------------------------------------------------
   // Slot updates
   // ---------------------------------------------------------------------------
 
-  logic resp_for_slot;
+  logic read_answered;
+  logic write_answered;
   logic write_issued;
 
-  assign resp_for_slot = resp_valid_q && !resp_is_ring;
-  assign write_issued = issue_fire && !issue_ring && issue_is_write;
-  assign ring_push_commit = write_issued && issue_ctx.push;
+  assign read_answered = answer_for_slot && (answer_phase == PhaseReadWait);
+  assign write_answered = answer_for_slot && (answer_phase == PhaseWriteWait);
+  assign write_issued = slot_issued && (issue_phase == PhaseWrite);
 
-  // Locks end at the write issue, or at the read answer when nothing is written
+  // A push moves the tail only once its entry is written, so a failed write
+  // never puts an unwritten entry on the ring
+  assign ring_push_commit = write_answered && answer_ctx.push && !answer.error;
+
+  // Locks end at the write issue, at the read answer when nothing is written,
+  // or at the write answer for a push
   always_comb begin
     release_vec = '0;
-    if (write_issued) release_vec[issue_id] = 1'b1;
-    if (resp_for_slot && !(resp_q.op == McWrite) && !modify_write) release_vec[resp_id] = 1'b1;
+    if (write_issued && !issue_ctx.push) release_vec[issue_id] = 1'b1;
+    if (read_answered && !modify_write) release_vec[answer_id] = 1'b1;
+    if (write_answered && answer_ctx.push) release_vec[answer_id] = 1'b1;
+  end
+
+  always_comb begin
+    finish_vec = '0;
+    if (read_answered && !modify_write) finish_vec[answer_id] = 1'b1;
+    if (answer_for_slot && (answer_phase != PhaseReadWait)) finish_vec[answer_id] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int slot = 0; slot < OpSlots; slot++) begin
-        slot_state[slot]  <= SlotFree;
-        slot_deps[slot]   <= '0;
-        slot_locked[slot] <= 1'b0;
-      end
+      for (int slot = 0; slot < OpSlots; slot++) slot_phase[slot] <= PhaseRead;
     end else begin
       for (int slot = 0; slot < OpSlots; slot++) begin
-        slot_deps[slot] <= slot_deps[slot] & ~release_vec;
-        if (release_vec[slot]) slot_locked[slot] <= 1'b0;
-        if ((slot_state[slot] == SlotWait) && ((slot_deps[slot] & ~release_vec) == '0)) begin
-          slot_state[slot] <= SlotRead;
-        end
+        if (start_vec[slot]) slot_phase[slot] <= slot_ctx[slot].sync ? PhaseSync : PhaseRead;
       end
 
-      // Issue
-      if (issue_fire && !issue_ring) begin
-        slot_state[issue_id] <= issue_is_write ? SlotWriteWait : SlotReadWait;
+      if (slot_issued) begin
+        case (issue_phase)
+          PhaseRead: slot_phase[issue_id] <= PhaseReadWait;
+          PhaseWrite: slot_phase[issue_id] <= PhaseWriteWait;
+          default: slot_phase[issue_id] <= PhaseSyncWait;
+        endcase
       end
 
-      // Answers
-      if (resp_for_slot) begin
-        if ((resp_q.op == McWrite)) begin
-          slot_state[resp_id] <= SlotRespond;
-        end else begin
-          slot_state[resp_id] <= modify_write ? SlotWrite : SlotRespond;
-        end
-      end
-
-      // Response sent
-      if (rsp_fire) slot_state[rsp_id] <= SlotFree;
-
-      // New operation
-      if (alloc_fire) begin
-        slot_state[alloc_id]  <= alloc_ring_empty ? SlotRespond : SlotWait;
-        slot_deps[alloc_id]   <= alloc_ring_empty ? '0 : alloc_conflicts & ~release_vec;
-        slot_locked[alloc_id] <= !alloc_ring_empty;
-      end
+      if (read_answered && modify_write) slot_phase[answer_id] <= PhaseWrite;
     end
   end
 
   // Slot data
   always_ff @(posedge clk) begin
-    if (issue_fire && !issue_ring && !issue_is_write && issue_ctx.push) begin
+    if (slot_issued && (issue_phase == PhaseRead) && issue_ctx.push) begin
       slot_ctx[issue_id].addr <= push_addr;
     end
 
-    if (resp_for_slot && !(resp_q.op == McWrite)) begin
-      slot_line[resp_id] <= modify_line;
-      slot_result[resp_id] <= modify_result;
-      slot_ctx[resp_id].loc <= modify_loc;
-      if ((resp_ctx.op == MapL2pLookup) || (resp_ctx.op == MapL2pUpdate)) begin
-        slot_ctx[resp_id].entry <= modify_entry;
+    if (read_answered) begin
+      slot_line[answer_id]   <= modify_line;
+      slot_result[answer_id] <= modify_result;
+      if (!answer.error) begin
+        slot_ctx[answer_id].loc <= modify_loc;
+        if ((answer_ctx.op == MapL2pLookup) || (answer_ctx.op == MapL2pUpdate)) begin
+          slot_ctx[answer_id].entry <= modify_entry;
+        end
       end
+    end
+
+    if (answer_for_slot && (answer_phase != PhaseReadWait) && answer.error) begin
+      slot_result[answer_id] <= MapError;
     end
 
     if (alloc_fire) begin
       slot_ctx[alloc_id] <= alloc_ctx;
-      slot_result[alloc_id] <= alloc_ring_empty ? MapRingEmpty : MapOk;
+      slot_result[alloc_id] <= alloc_answered ? alloc_result : MapOk;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Free ring
   // ---------------------------------------------------------------------------
+
+  // A failed prefetch read reloads the ring with its own head and tail, which
+  // empties the FIFO and points the prefetch back at the head. The reload
+  // waits for a cycle without a push commit, which a load would lose, and the
+  // failed answer reaches the ring a cycle later, where the load makes it
+  // drop the line. No prefetch is issued until an allocation has answered
+  // MapError for the failure.
+  assign ring_rewind = (ring_error_held || (answer_valid && answer_is_ring && answer.error)) &&
+      !ring_push_commit;
+  assign ring_load = ring_load_valid || ring_rewind;
+  assign ring_next_head = ring_load_valid ? ring_load_head : ring_head;
+  assign ring_next_tail = ring_load_valid ? ring_load_tail : ring_tail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_error_held <= 1'b0;
+      ring_drop <= 1'b0;
+      ring_failed <= 1'b0;
+    end else begin
+      ring_error_held <= (ring_error_held || (answer_valid && answer_is_ring && answer.error)) &&
+          !ring_rewind;
+      ring_drop <= ring_rewind;
+      if (ring_load_valid) ring_failed <= 1'b0;
+      else if (ring_rewind) ring_failed <= 1'b1;
+      else if (ring_retry) ring_failed <= 1'b0;
+    end
+  end
 
   cbg_map_ring #(
       .Depth(PrefetchDepth)
@@ -502,9 +512,9 @@ module cbg_map_ref
       .rst_n(rst_n),
       .ring_base(glb_cfg.ring_base),
       .ring_entries(glb_cfg.ring_entries),
-      .load_valid(ring_load_valid),
-      .load_head(ring_load_head),
-      .load_tail(ring_load_tail),
+      .load_valid(ring_load),
+      .load_head(ring_next_head),
+      .load_tail(ring_next_tail),
       .head(ring_head),
       .tail(ring_tail),
       .push_commit(ring_push_commit),
@@ -516,46 +526,47 @@ module cbg_map_ref
       .fetch_ready(ring_fetch_ready),
       .fetch_addr(ring_fetch_addr),
       .fill_valid(ring_fill_valid),
-      .fill_line(resp_q.rdata)
+      .fill_line(answer.rdata)
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{glb_cfg, rsp_gnt, issue_gnt, resp_q.error, resp_l2p, resp_blk, issue_ctx,
-                          issue_addr[5:0], resp_ctx};
+  assign unused_inputs = ^{glb_cfg, free_vec, answer_l2p, answer_blk, issue_ctx, issue_addr[5:0],
+                           answer_ctx};
 
 `ifndef SYNTHESIS
-  // Handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) mc_req_valid && !mc_req_ready |=> mc_req_valid
-                   && $stable(
-      mc_req
-  ))
-  else $error("cache request changed before it was taken");
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && !rsp_ready |=> rsp_valid && $stable(
-      rsp
-  ))
-  else $error("response changed before it was taken");
+  // Answers arrive only for requests in flight, and match them
+  assert property (@(posedge clk) disable iff (!rst_n) answer_for_slot |-> run_vec[answer_id] &&
+                   (answer_phase == PhaseReadWait || answer_phase == PhaseWriteWait ||
+                    answer_phase == PhaseSyncWait))
+  else $error("cache answer for a slot that has no request out");
+  assert property (@(posedge clk) disable iff (!rst_n) answer_for_slot |-> (answer.op == McRead) ==
+                   (answer_phase == PhaseReadWait))
+  else $error("cache answer does not match the slot's request");
 
-  // Answers arrive only for requests in flight
-  assert property (@(posedge clk) disable iff (!rst_n) resp_for_slot && !(resp_q.op == McWrite) |-> slot_state[
-      resp_id] == SlotReadWait)
-  else $error("read answer for a slot that did not read");
-  assert property (@(posedge clk) disable iff (!rst_n) resp_for_slot && (resp_q.op == McWrite) |-> slot_state[
-      resp_id] == SlotWriteWait)
-  else $error("write answer for a slot that did not write");
+  // The dropped fill of a failed prefetch meets no other ring answer
+  assert property (@(posedge clk) disable iff (!rst_n) ring_drop |-> !(answer_valid && answer_is_ring))
+  else $error("ring answer while a failed one is dropped");
 
-  // A slot waits only on busy slots, and a line has one writer past its read
+  // A sync never holds a lock
   for (genvar slot = 0; slot < OpSlots; slot++) begin : g_slot_checks
-    assert property (@(posedge clk) disable iff (!rst_n) (slot_deps[slot] & free_vec) == '0)
-    else $error("slot waits on a free slot");
+    assert property (@(posedge clk) disable iff (!rst_n) slot_ctx[slot].sync && !free_vec[slot] |->
+                     !locked_vec[slot])
+    else $error("sync holds a line lock");
+  end
+
+  // A line has one writer past its read
+  for (genvar slot = 0; slot < OpSlots; slot++) begin : g_line_checks
     for (genvar other = 0; other < OpSlots; other++) begin : g_pairs
       if (other != slot) begin : g_other
-        assert property (@(posedge clk) disable iff (!rst_n) !((slot_state[slot] == SlotReadWait ||
-                                                                slot_state[slot] == SlotWrite) &&
-                                                               (slot_state[other] == SlotReadWait ||
-                                                                slot_state[other] == SlotWrite) &&
+        assert property (@(posedge clk) disable iff (!rst_n) !(run_vec[slot] && run_vec[other] &&
+                                                               (slot_phase[slot] == PhaseReadWait ||
+                                                                slot_phase[slot] == PhaseWrite) &&
+                                                               (slot_phase[other] == PhaseReadWait ||
+                                                                slot_phase[other] == PhaseWrite) &&
                                                                slot_ctx[slot].writer &&
                                                                !slot_ctx[slot].push &&
                                                                !slot_ctx[other].push &&
+                                                               !slot_ctx[other].sync &&
                                                                slot_ctx[slot].addr[DramAddrW-1:6] ==
                                                                slot_ctx[other].addr[DramAddrW-1:6]))
         else $error("two operations inside one line's read-modify-write");

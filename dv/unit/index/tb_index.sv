@@ -77,8 +77,12 @@ module tb_index;
 
   localparam int MaxBuckets = 4096;
 
-  entry_t model_bucket  [ MaxBuckets*4];
-  entry_t model_overflow[OverflowSlots];
+  // Loop bound kept in a variable, so that the simulator does not unroll the
+  // model's loops over the overflow store into every caller
+  int     overflow_slots = OverflowSlots;
+
+  entry_t model_bucket                   [ MaxBuckets*4];
+  entry_t model_overflow                 [OverflowSlots];
   int     log2_buckets;
 
   typedef struct {
@@ -98,7 +102,7 @@ module tb_index;
   int      errors = 0;
   int      not_indexed = 0;
   int      table_full_events = 0;
-  int      result_seen            [  4];
+  int      result_seen            [  8];
   int      overflow_inserts = 0;
   int      rsp_ready_percent = 80;
   string   test_name;
@@ -152,7 +156,7 @@ module tb_index;
           loc = candidate;
       end
     end
-    for (int slot = 0; slot < OverflowSlots; slot++) begin
+    for (int slot = 0; slot < overflow_slots; slot++) begin
       entry_t entry = model_overflow[slot];
       if (loc.kind == LocNone && entry.valid && entry.domain == domain && entry.digest == digest)
         loc = '{kind: LocOverflow, bucket: '0, slot: 6'(slot)};
@@ -160,10 +164,29 @@ module tb_index;
     return loc;
   endfunction
 
+  // Whether one of the eight candidate lines of a digest cannot be read
+  function automatic bit key_read_fails(input digest_t digest);
+    bit fails = 1'b0;
+    for (int choice = 0; choice < 2; choice++) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        index_loc_t loc = '{
+            kind: LocBucket,
+            bucket: 30'(bucket_of(digest, choice[0])),
+            slot: 6'(slot)
+        };
+        fails |= u_mem.line_fails(loc_addr(loc), 1'b0);
+      end
+    end
+    return fails;
+  endfunction
+
   function automatic void model_apply(input idx_req_t request);
     expect_t    answer;
     index_loc_t loc;
     entry_t     entry;
+    bit         bucket_read_fails;
+    bucket_read_fails = (request.loc.kind == LocBucket) &&
+        u_mem.line_fails(loc_addr(request.loc), 1'b0);
     answer.op = request.op;
     answer.result = IdxMiss;
     answer.domain = request.domain;
@@ -173,7 +196,9 @@ module tb_index;
     case (request.op)
       IdxLookup: begin
         loc = find_key(request.domain, request.digest);
-        if (loc.kind != LocNone) begin
+        if (key_read_fails(request.digest)) begin
+          answer.result = IdxError;
+        end else if (loc.kind != LocNone) begin
           answer.result = IdxHit;
           answer.block = read_slot(loc).block;
           answer.loc = loc;
@@ -196,25 +221,33 @@ module tb_index;
             if (!read_slot(candidate).valid) loc = candidate;
           end
           if (loc.kind == LocNone) begin
-            for (int slot = OverflowSlots - 1; slot >= 0; slot--) begin
+            for (int slot = overflow_slots - 1; slot >= 0; slot--) begin
               if (!model_overflow[slot].valid)
                 loc = '{kind: LocOverflow, bucket: '0, slot: 6'(slot)};
             end
-            if (loc.kind == LocOverflow) overflow_inserts++;
           end
         end
-        if (loc.kind == LocNone) begin
+        if (key_read_fails(
+                request.digest
+            ) || (loc.kind != LocNone && u_mem.line_fails(
+                loc_addr(loc), 1'b1
+            ))) begin
+          answer.result = IdxError;
+        end else if (loc.kind == LocNone) begin
           answer.result = IdxNotIndexed;
           not_indexed++;
         end else begin
           answer.result = IdxDone;
+          if (loc.kind == LocOverflow && !read_slot(loc).valid) overflow_inserts++;
           write_slot(loc, entry);
         end
         answer.loc = loc;
       end
       IdxReadLoc: begin
         entry = read_slot(request.loc);
-        if (entry.valid) begin
+        if (bucket_read_fails) begin
+          answer.result = IdxError;
+        end else if (entry.valid) begin
           answer.result = IdxDone;
           answer.domain = entry.domain;
           answer.digest = entry.digest;
@@ -223,7 +256,13 @@ module tb_index;
       end
       default: begin
         entry = read_slot(request.loc);
-        if (entry.valid && entry.block == request.block) begin
+        if (bucket_read_fails) begin
+          answer.result = IdxError;
+        end else if (entry.valid && entry.block == request.block && u_mem.line_fails(
+                loc_addr(request.loc), 1'b1
+            )) begin
+          answer.result = IdxError;
+        end else if (entry.valid && entry.block == request.block) begin
           answer.result = IdxDone;
           entry.valid   = 1'b0;
           write_slot(request.loc, entry);
@@ -410,7 +449,7 @@ module tb_index;
         end
       end
     end
-    for (int slot = 0; slot < OverflowSlots; slot++) begin
+    for (int slot = 0; slot < overflow_slots; slot++) begin
       index_loc_t loc = '{kind: LocOverflow, bucket: '0, slot: 6'(slot)};
       entry_t model = model_overflow[slot];
       entry_t image = entry_t'(u_mem.read_line(loc_addr(loc)) [300:0]);
@@ -485,6 +524,134 @@ module tb_index;
     drain();
   endtask
 
+  // The first key that the model holds nowhere
+  function automatic int first_refused_key();
+    for (int key = 0; key < key_digest.size(); key++) begin
+      if (find_key(key_domain[key], key_digest[key]).kind == LocNone) return key;
+    end
+    return -1;
+  endfunction
+
+  // Buckets and overflow store filled, upserts refused, and room made by deletes
+  task automatic test_full();
+    index_loc_t loc;
+    int         refused_key;
+    int         entries;
+    log2_buckets = 1;
+    glb_cfg.index_log2_buckets = 5'(log2_buckets);
+    enable_index();
+
+    // Every key has both buckets, so upserts decide in acceptance order
+    make_keys(100, 1'b1);
+    for (int key = 0; key < key_digest.size(); key++) send(key_req(IdxUpsert, key));
+    drain();
+    entries = 0;
+    for (int slot = 0; slot < 8; slot++) entries += int'(model_bucket[slot].valid);
+    for (int slot = 0; slot < overflow_slots; slot++) entries += int'(model_overflow[slot].valid);
+    if (entries != 8 + OverflowSlots || not_indexed == 0) begin
+      $error("index holds %0d entries after %0d refusals, expected a full index", entries,
+             not_indexed);
+      errors++;
+    end
+
+    // One overflow entry and one bucket entry deleted, then two refused keys retried
+    refused_key = first_refused_key();
+    for (int round = 0; round < 2; round++) begin
+      idx_req_t request;
+      if (round == 0) begin
+        loc = '{kind: LocOverflow, bucket: '0, slot: 6'($urandom_range(OverflowSlots - 1))};
+      end else begin
+        loc = '{
+            kind: LocBucket,
+            bucket: 30'(bucket_of(key_digest[refused_key], 1'b0)),
+            slot: 6'($urandom_range(3))
+        };
+      end
+      request = key_req(IdxDelete, 0);
+      request.loc = loc;
+      request.block = read_slot(loc).block;
+      send(request);
+      drain();
+      send(key_req(IdxUpsert, refused_key));
+      drain();
+      if (find_key(key_domain[refused_key], key_digest[refused_key]).kind == LocNone) begin
+        $error("a delete did not make room for key %0d", refused_key);
+        errors++;
+      end
+      refused_key = first_refused_key();
+    end
+    send(key_req(IdxUpsert, refused_key));
+    lookup_all();
+  endtask
+
+  // Failing bucket lines among random operations
+  task automatic test_dram_error();
+    log2_buckets = 4;
+    glb_cfg.index_log2_buckets = 5'(log2_buckets);
+    enable_index();
+    u_mem.poison_read[loc_addr('{kind:LocBucket, bucket:30'd3, slot:6'd1})>>6] = 1'b1;
+    for (int slot = 0; slot < 4; slot++) begin
+      u_mem.poison_write[loc_addr('{kind:LocBucket, bucket:30'd5, slot:6'(slot)})>>6] = 1'b1;
+    end
+    make_keys(28, 1'b0);
+    random_ops(3000, 1'b0);
+    drain();
+    lookup_all();
+    if (result_seen[IdxError] < 20) begin
+      $error("only %0d error answers", result_seen[IdxError]);
+      errors++;
+    end
+  endtask
+
+  // A failed overflow mirror write leaves the on-chip store as it was
+  task automatic test_overflow_error();
+    index_loc_t loc;
+    idx_req_t   request;
+    log2_buckets = 1;
+    glb_cfg.index_log2_buckets = 5'(log2_buckets);
+    enable_index();
+    make_keys(21, 1'b1);
+    for (int key = 0; key < 20; key++) send(key_req(IdxUpsert, key));
+    drain();
+
+    // Insert into the next free overflow slot fails
+    for (int slot = overflow_slots - 1; slot >= 0; slot--) begin
+      if (!model_overflow[slot].valid) loc = '{kind: LocOverflow, bucket: '0, slot: 6'(slot)};
+    end
+    u_mem.poison_write[loc_addr(loc)>>6] = 1'b1;
+    send(key_req(IdxUpsert, 20));
+    drain();
+    send(key_req(IdxLookup, 20));
+    drain();
+    u_mem.poison_write.delete();
+
+    // Replace and delete of an overflow entry fail
+    loc = '0;
+    for (int key = 0; key < 20 && loc.kind != LocOverflow; key++) begin
+      loc = find_key(key_domain[key], key_digest[key]);
+      if (loc.kind == LocOverflow) begin
+        u_mem.poison_write[loc_addr(loc)>>6] = 1'b1;
+        send(key_req(IdxUpsert, key));
+        drain();
+        request = key_req(IdxDelete, key);
+        request.loc = loc;
+        request.block = read_slot(loc).block;
+        send(request);
+        drain();
+        send(key_req(IdxLookup, key));
+        drain();
+        u_mem.poison_write.delete();
+        send(request);
+        drain();
+      end
+    end
+    if (result_seen[IdxError] != 3) begin
+      $error("%0d error answers, expected 3", result_seen[IdxError]);
+      errors++;
+    end
+    lookup_all();
+  endtask
+
   // Lookups of one chunk every 195 cycles with the cache answering in 60
   task automatic test_throughput();
     log2_buckets = 12;
@@ -523,7 +690,7 @@ module tb_index;
     tbl_wr = '0;
     req_valid = 1'b0;
     req = '0;
-    for (int slot = 0; slot < OverflowSlots; slot++) model_overflow[slot] = '0;
+    for (int slot = 0; slot < overflow_slots; slot++) model_overflow[slot] = '0;
     for (int slot = 0; slot < MaxBuckets * 4; slot++) model_bucket[slot] = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -535,6 +702,9 @@ module tb_index;
       "collide": test_collide();
       "reload": test_reload();
       "throughput": test_throughput();
+      "full": test_full();
+      "dram_error": test_dram_error();
+      "overflow_error": test_overflow_error();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -544,9 +714,9 @@ module tb_index;
       errors++;
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("%0d hits, %0d misses, %0d done, %0d not indexed, %0d overflow inserts",
+    $display("%0d hits, %0d misses, %0d done, %0d not indexed, %0d overflow inserts, %0d errors",
              result_seen[IdxHit], result_seen[IdxMiss], result_seen[IdxDone], not_indexed,
-             overflow_inserts);
+             overflow_inserts, result_seen[IdxError]);
     $display("%0d responses, %0d in flight at most, worst latency %0d cycles", responses,
              max_outstanding, worst_latency);
     $display("TEST PASSED");

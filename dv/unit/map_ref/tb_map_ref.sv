@@ -80,13 +80,16 @@ module tb_map_ref;
   // Model
   // ---------------------------------------------------------------------------
 
-  logic       [31:0] model_count [Blocks];
-  dom_t              model_domain[Blocks];
-  index_loc_t        model_loc   [Blocks];
-  l2p_entry_t        model_l2p   [Spaces] [Chunks];
-  block_t            model_ring  [     $];
+  logic       [31:0] model_count              [Blocks];
+  dom_t              model_domain             [Blocks];
+  index_loc_t        model_loc                [Blocks];
+  l2p_entry_t        model_l2p                [Spaces] [Chunks];
+  block_t            model_ring               [     $];
   longint            model_head;
   longint            ring_size;
+
+  // Set when a failed ring read is known to be waiting for an allocation
+  bit                model_ring_failed = 1'b0;
 
   typedef struct {
     map_op_e     op;
@@ -94,6 +97,8 @@ module tb_map_ref;
     l2p_entry_t  entry;
     block_t      block;
     index_loc_t  loc;
+    dram_addr_t  sync_line;
+    int          writebacks;
   } expect_t;
 
   expect_t expected               [256];
@@ -110,9 +115,23 @@ module tb_map_ref;
   bit      check_line_lock = 1'b0;
   bit      trace = 1'b0;
   int      result_seen            [  8];
+  bit      sync_ops = 1'b0;
 
   function automatic dram_addr_t ring_addr(input longint position);
     return RingBase + dram_addr_t'(position * 8);
+  endfunction
+
+  function automatic dram_addr_t l2p_addr(input map_req_t request);
+    return (request.ns == 0 ? L2pBase0 : L2pBase1) + dram_addr_t'(request.chunk) * 8;
+  endfunction
+
+  function automatic dram_addr_t blk_addr(input int block);
+    return BlkBase + dram_addr_t'(block * 16);
+  endfunction
+
+  // A read-modify-write fails when its read fails, or when it writes and the write fails
+  function automatic bit access_fails(input dram_addr_t addr, input bit writes);
+    return u_mem.line_fails(addr, 1'b0) || (writes && u_mem.line_fails(addr, 1'b1));
   endfunction
 
   // Apply an accepted request to the model and note its answer
@@ -124,19 +143,32 @@ module tb_map_ref;
     answer.entry = '0;
     answer.block = request.block;
     answer.loc = '0;
+    answer.sync_line = '0;
+    answer.writebacks = 0;
     case (request.op)
-      MapL2pLookup: answer.entry = model_l2p[request.ns][request.chunk];
+      MapL2pLookup: begin
+        if (access_fails(l2p_addr(request), 1'b0)) answer.result = MapError;
+        else answer.entry = model_l2p[request.ns][request.chunk];
+      end
       MapL2pUpdate: begin
-        answer.entry = model_l2p[request.ns][request.chunk];
-        model_l2p[request.ns][request.chunk] = request.entry;
+        if (access_fails(l2p_addr(request), 1'b1)) begin
+          answer.result = MapError;
+        end else begin
+          answer.entry = model_l2p[request.ns][request.chunk];
+          model_l2p[request.ns][request.chunk] = request.entry;
+        end
       end
       MapPin: begin
-        if (model_count[block] == 0) answer.result = MapDying;
+        if (u_mem.line_fails(blk_addr(block), 1'b0)) answer.result = MapError;
+        else if (model_count[block] == 0) answer.result = MapDying;
         else if (model_count[block] == count_max) answer.result = MapSaturated;
+        else if (u_mem.line_fails(blk_addr(block), 1'b1)) answer.result = MapError;
         else model_count[block]++;
       end
       MapDecrement: begin
-        if (model_count[block] == 0) begin
+        if (access_fails(blk_addr(block), model_count[block] != 0)) begin
+          answer.result = MapError;
+        end else if (model_count[block] == 0) begin
           answer.result = MapError;
         end else begin
           model_count[block]--;
@@ -146,20 +178,46 @@ module tb_map_ref;
           end
         end
       end
-      MapSetLoc: model_loc[block] = request.loc;
+      MapSetLoc: begin
+        if (access_fails(blk_addr(block), 1'b1)) answer.result = MapError;
+        else model_loc[block] = request.loc;
+      end
       MapAlloc: begin
         if (model_ring.size() == 0) begin
           answer.result = MapRingEmpty;
+        end else if (u_mem.line_fails(ring_addr(model_head), 1'b0)) begin
+          answer.result = MapError;
+        end else if (model_ring_failed) begin
+          answer.result = MapError;
+          model_ring_failed = 1'b0;
         end else begin
+          // A block whose table write fails is taken from the ring and leaks
           answer.block = model_ring.pop_front();
-          model_head = (model_head + 1) % ring_size;
-          model_count[answer.block] = 1;
-          model_domain[answer.block] = request.domain;
-          model_loc[answer.block] = '0;
+          model_head   = (model_head + 1) % ring_size;
+          if (access_fails(blk_addr(int'(answer.block)), 1'b1)) begin
+            answer.result = MapError;
+          end else begin
+            model_count[answer.block] = 1;
+            model_domain[answer.block] = request.domain;
+            model_loc[answer.block] = '0;
+          end
         end
       end
+      MapL2pSync: begin
+        answer.sync_line  = l2p_addr(request);
+        answer.writebacks = u_mem.writebacks_of(answer.sync_line);
+        if (u_mem.line_fails(answer.sync_line, 1'b1)) answer.result = MapError;
+      end
+      MapSyncAll: begin
+        answer.writebacks = u_mem.writebacks_all;
+        if (u_mem.writeback_all_fails) answer.result = MapError;
+      end
       default: begin
-        model_ring.push_back(request.block);
+        if (access_fails(ring_addr((model_head + model_ring.size()) % ring_size), 1'b1)) begin
+          answer.result = MapError;
+        end else begin
+          model_ring.push_back(request.block);
+        end
         pushes_outstanding++;
       end
     endcase
@@ -183,8 +241,8 @@ module tb_map_ref;
                rsp.result.name(), answer.result.name());
         errors++;
       end else begin
-        if ((answer.op == MapL2pLookup || answer.op == MapL2pUpdate) && rsp.entry != answer.entry)
-        begin
+        if ((answer.op == MapL2pLookup || answer.op == MapL2pUpdate) && answer.result == MapOk &&
+            rsp.entry != answer.entry) begin
           $error("tag %0d op %s: entry %h, expected %h", rsp.tag, answer.op.name(), rsp.entry,
                  answer.entry);
           errors++;
@@ -195,6 +253,17 @@ module tb_map_ref;
         end
         if (answer.result == MapReachedZero && rsp.loc != answer.loc) begin
           $error("tag %0d decrement: loc %h, expected %h", rsp.tag, rsp.loc, answer.loc);
+          errors++;
+        end
+        if (answer.op == MapL2pSync && u_mem.writebacks_of(
+                answer.sync_line
+            ) <= answer.writebacks) begin
+          $error("tag %0d sync answered without a write-back of line %h", rsp.tag,
+                 answer.sync_line);
+          errors++;
+        end
+        if (answer.op == MapSyncAll && u_mem.writebacks_all <= answer.writebacks) begin
+          $error("tag %0d sync of all lines answered without a write-back", rsp.tag);
           errors++;
         end
       end
@@ -412,7 +481,9 @@ module tb_map_ref;
     for (int index = 0; index < count; index++) begin
       int pick = $urandom_range(99);
       map_req_t request;
-      if (pick < 25) begin
+      if (sync_ops && pick % 10 == 0) begin
+        request = make_req(($urandom_range(3) == 0) ? MapSyncAll : MapL2pSync, 0);
+      end else if (pick < 25) begin
         request = make_req(MapPin, $urandom_range(Blocks - 1));
       end else if (pick < 45) begin
         request = make_req(MapDecrement, $urandom_range(Blocks - 1));
@@ -454,10 +525,12 @@ module tb_map_ref;
   endtask
 
   task automatic test_saturate();
+    map_req_t overwrite;
     setup(Blocks, Blocks + 1, 0);
-    model_count[0] = count_max - 1;
-    model_count[1] = count_max;
-    model_count[2] = 0;
+    model_count[0]  = count_max - 1;
+    model_count[1]  = count_max;
+    model_count[2]  = 0;
+    model_l2p[0][5] = '{state: MapBlock, block: block_t'(0)};
     write_images();
     send(make_req(MapPin, 0));
     send(make_req(MapPin, 0));
@@ -467,11 +540,117 @@ module tb_map_ref;
     send(make_req(MapPin, 1));
     send(make_req(MapPin, 2));
     send(make_req(MapDecrement, 2));
+
+    // Overwrite of a chunk that maps the saturated block, then its decrement
+    overwrite = make_req(MapL2pUpdate, 0);
+    overwrite.ns = '0;
+    overwrite.chunk = chunk_t'(5);
+    overwrite.entry = '{state: MapBlock, block: block_t'(3)};
+    send(overwrite);
     send(make_req(MapDecrement, 0));
     send(make_req(MapPin, 0));
+    send(make_req(MapPin, 0));
+    send(make_req(MapDecrement, 0));
     drain();
-    if (model_count[0] != count_max || model_count[1] != count_max) begin
-      $error("saturation sequence left counts %h and %h", model_count[0], model_count[1]);
+
+    // Counts the sequence must leave, worked out by hand
+    if (model_count[0] != count_max - 1 || model_count[1] != count_max || model_count[2] != 0) begin
+      $error("saturation sequence left counts %h, %h and %h", model_count[0], model_count[1],
+             model_count[2]);
+      errors++;
+    end
+    if (result_seen[MapSaturated] != 4 || result_seen[MapDying] != 1) begin
+      $error("%0d saturated and %0d dying answers, expected 4 and 1", result_seen[MapSaturated],
+             result_seen[MapDying]);
+      errors++;
+    end
+  endtask
+
+  // Failing block table and L2P lines among random operations
+  task automatic test_dram_error();
+    setup(12, Blocks + 1, longint'($urandom_range(Blocks)));
+    u_mem.poison_read[blk_addr(0)>>6] = 1'b1;
+    u_mem.poison_write[blk_addr(8)>>6] = 1'b1;
+    u_mem.poison_read[L2pBase0>>6] = 1'b1;
+    u_mem.poison_write[(L2pBase1+64)>>6] = 1'b1;
+    sync_ops = 1'b1;
+    random_ops(3000);
+    drain();
+    u_mem.writeback_all_fails = 1'b1;
+    random_ops(300);
+    drain();
+    if (result_seen[MapError] < 50) begin
+      $error("only %0d error answers", result_seen[MapError]);
+      errors++;
+    end
+  endtask
+
+  // A failed prefetch read, the retry after it, and a failed push
+  task automatic test_ring_error();
+    int allocated;
+    u_mem.poison_read[ring_addr(8)>>6] = 1'b1;
+    setup(12, Blocks + 1, 8);
+    repeat (3) send(make_req(MapAlloc, 0));
+    drain();
+    repeat (200) @(posedge clk);
+    u_mem.poison_read.delete();
+    model_ring_failed = 1'b1;
+    for (int index = 0; index < 6; index++) send(make_req(MapAlloc, 0));
+    drain();
+    if (result_seen[MapError] != 4 || result_seen[MapOk] != 5) begin
+      $error("%0d error and %0d ok answers to allocations, expected 4 and 5",
+             result_seen[MapError], result_seen[MapOk]);
+      errors++;
+    end
+
+    // Free the allocated blocks and push them, the first push to a failing line
+    allocated = 0;
+    for (int block = 0; block < Blocks; block++) begin
+      if (model_count[block] == 1 && block >= 12) begin
+        send(make_req(MapDecrement, block));
+        allocated++;
+      end
+    end
+    drain();
+    u_mem.poison_write[ring_addr((model_head+model_ring.size())%ring_size)>>6] = 1'b1;
+    send(make_req(MapPush, int'(freed[0])));
+    drain();
+    u_mem.poison_write.delete();
+    while (freed.size() != 0) send(make_req(MapPush, int'(freed.pop_front())), 1'b1);
+    drain();
+    if (result_seen[MapError] != 5 || allocated != 5) begin
+      $error("push to a failing line: %0d errors, %0d blocks freed", result_seen[MapError],
+             allocated);
+      errors++;
+    end
+  endtask
+
+  // Sync requests among updates of the same lines, none of which may wait on a lock
+  task automatic test_sync();
+    setup(Blocks, Blocks + 1, 0);
+    for (int round = 0; round < 300; round++) begin
+      map_req_t update = make_req(MapL2pUpdate, 0);
+      map_req_t sync = make_req(MapL2pSync, 0);
+      sync.ns = update.ns;
+      sync.chunk = update.chunk;
+      // Failures start with no access in flight, so the model knows which fail
+      if (round == 150) begin
+        drain();
+        u_mem.poison_write[L2pBase1>>6] = 1'b1;
+      end
+      if (round == 200) begin
+        drain();
+        u_mem.writeback_all_fails = 1'b1;
+      end
+      send(update, 1'b1);
+      send(sync, 1'b1);
+      send(make_req(MapL2pUpdate, 0), 1'b1);
+      if (round % 8 == 0) send(make_req(MapSyncAll, 0), 1'b1);
+      if (round % 32 == 31) drain();
+    end
+    drain();
+    if (result_seen[MapError] == 0) begin
+      $error("no sync met a failed write-back");
       errors++;
     end
   endtask
@@ -531,6 +710,9 @@ module tb_map_ref;
       "line_lock": test_line_lock();
       "saturate": test_saturate();
       "ring": test_ring();
+      "dram_error": test_dram_error();
+      "ring_error": test_ring_error();
+      "sync": test_sync();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -544,9 +726,9 @@ module tb_map_ref;
       errors++;
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("%0d ok, %0d dying, %0d saturated, %0d ring empty, %0d reached zero",
+    $display("%0d ok, %0d dying, %0d saturated, %0d ring empty, %0d reached zero, %0d errors",
              result_seen[MapOk], result_seen[MapDying], result_seen[MapSaturated],
-             result_seen[MapRingEmpty], result_seen[MapReachedZero]);
+             result_seen[MapRingEmpty], result_seen[MapReachedZero], result_seen[MapError]);
     $display("%0d responses, %0d line reads, %0d line writes", responses, u_mem.reads,
              u_mem.writes);
     $display("TEST PASSED");
