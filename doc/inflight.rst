@@ -7,8 +7,8 @@ steps by sending one tagged request at a time to a server (``cbg_prp_dma``,
 ``cbg_sha_farm``, ``cbg_index``, ``cbg_map_ref`` or ``cbg_backend``). Two key
 tables order the tasks that meet: the digest table for tasks with the same
 content and the hazard table for tasks on the same chunk. The ordering rules
-are the decisions of the protocol model (``doc/protocol_model.rst``), and the
-decision numbers below refer to that list.
+are the decisions of the protocol model document, and the decision numbers
+below refer to that list.
 
 Structure
 ---------
@@ -20,9 +20,17 @@ Structure
    * - Module
      - Contents
    * - ``cbg_inflight``
-     - Event arbiter, event pipeline with the step logic, context RAM
-       (NumTags x 256 bits) and digest RAM (NumTags x 256 bits), one request
-       queue per server and the result queue toward ``cbg_cq_post``
+     - Event arbiter, event pipeline, context RAM (NumTags x 277 bits) and
+       digest RAM (NumTags x 256 bits), and the instances below
+   * - ``cbg_inflight_step``
+     - Step logic of stage 2: the next step and the new context from the
+       task's phase and the event
+   * - ``cbg_inflight_issue``
+     - Requests rebuilt from the new context, one request queue per server,
+       the result queue toward ``cbg_cq_post`` and the mask of tags whose
+       result is still queued
+   * - ``cbg_inflight_pkg``
+     - Phases, context, event and step types shared by the modules above
    * - ``cbg_inflight_tags``
      - Tag free mask, per-namespace counts against ``tag_floor`` and the
        shared pool ``shared_tags``, and the registered next tag
@@ -128,10 +136,13 @@ Commit and free steps, shared by every write, Write Zeroes and deallocate:
    * - hazard grant
      - MapL2pUpdate with the new entry (block, zero or unmapped)
    * - L2P update answered
-     - Result to ``cbg_cq_post``, leave the hazard chain (decision 3). If the
-       old entry named a block, MapDecrement of it, else free the tag.
+     - Leave the hazard chain (decision 3) and note the cycle for the span.
+       [FUA: MapL2pSync of the chunk.] If the old entry named a block,
+       MapDecrement of it, else the result and free the tag.
+   * - MapL2pSync answered
+     - MapDecrement of the old block, or the result and free the tag
    * - MapDecrement ok
-     - Free the tag
+     - Result, free the tag
    * - MapReachedZero
      - No location: MapPush. Otherwise IdxReadLoc at the location.
    * - IdxDone naming the block
@@ -143,7 +154,12 @@ Commit and free steps, shared by every write, Write Zeroes and deallocate:
    * - IdxReadLoc for another block or empty
      - MapPush (decision 5)
    * - MapPush ok
-     - Free the tag
+     - Result, free the tag
+
+The result goes to ``cbg_cq_post`` with the task's last step, together with
+the tag free. A task that frees a block therefore reports only after the free
+steps, but its hazard chain was left at the L2P update, so younger tasks of
+the chunk never wait for the sync, the decrement or the free steps.
 
 Other kinds:
 
@@ -173,7 +189,8 @@ Other kinds:
    * - Partial deallocate
      - Result at once, no hazard entry, the chunk is left unchanged
    * - Flush
-     - BeFlush, result, free the tag. Flush has no hazard entry.
+     - MapSyncAll, which writes back every metadata line dirty at that time,
+       then BeFlush, result, free the tag. Flush has no hazard entry.
 
 Errors
 ~~~~~~
@@ -185,10 +202,51 @@ status. A flash write that fails (Write Fault) decrements its new block to
 zero, which puts it back on the ring by the free steps, and then ends the
 same way. A read whose flash read fails leaves the chain and reports
 Unrecovered Read Error. A failed FUA flush after a hit still commits and
-reports Write Fault. Decision 4 lets a write that failed leave its chain at
-once. We leave in turn instead, because a leave counts down only entries that
+reports Write Fault, after its L2P sync when it has FUA. A Flush whose
+back-end flush fails reports Write Fault. Decision 4 lets a write that failed
+leave its chain at once. We leave in turn instead, because a leave counts down only entries that
 are younger, which is known only once nothing older is left. Younger tasks see
 the same data either way, only later.
+
+DRAM errors
+~~~~~~~~~~~
+
+An ``IdxError`` or ``MapError`` answer means the cache met a DRAM error on a
+line that the step needed. We use none of the answer's data and end the
+task's normal path in whatever phase it comes: the task sends no other server
+request, releases its buffer and any digest it owns, leaves its hazard chain
+in turn and reports Internal Error (0/06h) unless it had already failed, in
+which case it keeps its first status. Counts that the task took before (a pin
+or an allocation) stay, so a block can leak but is never freed while it is
+referenced. The cache raises the ``dram_error`` event, and we raise nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Phase that gets the error
+     - Outcome
+   * - Index lookup, pin, allocate, upsert, MapSetLoc, L2P lookup of a
+       partial write
+     - Wait for the chain turn, leave without an L2P write. The chunk keeps
+       its old content.
+   * - L2P update
+     - Leave the chain at once. The chunk keeps its old entry, and the old
+       block is not decremented.
+   * - MapL2pSync of a FUA write
+     - The chunk has its new content. The old block is not decremented, so
+       its count stays one too high.
+   * - Decrement and free steps after the L2P update
+     - The chunk has its new content. A failed decrement leaves the old count
+       one too high, and a failed free step leaves the block off the ring.
+   * - Decrement and free steps of a dropped pin (verify) or of the new block
+       of a failed flash write
+     - Wait for the chain turn, leave without an L2P write. A failed write
+       keeps reporting Write Fault.
+   * - L2P lookup of a read
+     - Leave the chain at once. No back-end read and no host write.
+   * - MapSyncAll of a Flush
+     - No back-end flush.
 
 Buffers
 ~~~~~~~
@@ -202,10 +260,34 @@ still holds a buffer or a digest fires an assertion.
 Results
 ~~~~~~~
 
-Task results carry the class for constant-time accounting: unique for a new
-block with dedup on, duplicate for a hit, waited duplicate for a hit whose
-digest acquire had to queue, and none for zero chunks, dedup off and errors.
-The span runs from the SHA response to the L2P update answer.
+Task results carry the class for constant-time accounting, which
+``cbg_cq_post`` uses to hold the result:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Class
+     - Chunk
+   * - ``CtUnique``
+     - Hashed and stored as a new block: a miss, a failed pin or a verify
+       mismatch
+   * - ``CtDuplicate``
+     - A hit whose pin held (and whose verify compare matched), with a digest
+       acquire that found no other entry of its key
+   * - ``CtDupWaited``
+     - Such a hit whose digest acquire queued behind another task of its key
+       (an owner or an older waiter, a freeing task included)
+   * - ``CtNone``
+     - Zero chunks, reads, Write Zeroes and deallocates that were not hashed,
+       Flush, dedup off, and every result that is not a success
+
+The span runs from the cycle the SHA response is taken by the event arbiter
+(the digest acquire) to the cycle the L2P update answer is taken. A FUA
+write's L2P sync, the decrement and the free steps come later and do not
+count. The span is 0 for ``CtNone``. For example, a duplicate whose SHA
+response is taken in cycle 1,000 and whose L2P update answer in cycle 1,180
+reports a span of 180, however long its FUA sync takes after that.
 
 Digest table
 ------------
@@ -283,6 +365,8 @@ Numbers for verification
    * - Result accepted by ``cbg_cq_post`` to its tag being offered again,
        earliest
      - 2 cycles
+   * - Span counter (``SpanW``)
+     - 20 bits, wraps
 
 Testbench
 ---------
@@ -301,13 +385,38 @@ the SHA model derives a 256-bit digest from the buffer's content. The
 The models check each operation as it happens: no pin, read, verify, write or
 location write reaches a block on the ring, no push of a block that is
 counted, indexed or already on the ring, no decrement below zero, and no
-buffer use after its release. At the end of each test the store is checked:
-every count equals the L2P entries naming the block, the ring and the counted
-blocks partition the blocks, every index entry names a live block of its
-content and no digest is indexed twice, and no buffer or tag is held. Each
-chunk is then replayed in task order: every read must return the content
-left by the successful writes created before it, every task must end with the
-first error injected into it, and the stored content must equal the replay.
+buffer use after its release. The map model also takes ``MapL2pSync`` only
+from a FUA task for the chunk it has just updated, and ``MapSyncAll`` only
+from a Flush, and the back end takes a Flush's ``BeFlush`` only after its
+sync was answered.
+
+On request, the index and map models answer an operation with ``IdxError`` or
+``MapError`` (``+dram_err_pct``, optionally limited to one operation). Such an
+answer carries random block numbers, entries and locations and changes
+nothing in the model, so any use of its data shows up as a wrong count or
+content. A task that got one must send no further request to any server.
+
+Every result is checked as it is taken. A successful FUA task whose L2P
+update went through must have had its sync answered, and a successful Flush
+its sync and its back-end flush. The class and span are predicted by the
+testbench alone: the class from the answers its own models gave (hashed,
+pin held, verify compare) and from a queue model of the digest keys, in which
+a task acquires when its SHA response is taken and releases at the answer
+that ends its ownership by decision 2, and the span from the cycles at which
+the SHA response and the L2P update answer were taken.
+
+At the end of each test the store is checked: every count equals the L2P
+entries naming the block, the ring and the counted blocks partition the
+blocks, every index entry names a live block of its content and no digest is
+indexed twice, and no buffer or tag is held. After a DRAM error a count may be
+higher than its references and a block may be off the ring with count 0, but
+no count may be lower and no counted or indexed block may be on the ring. Each
+chunk is then replayed in task order over the tasks whose L2P update went
+through: every read must return the content left by the writes before it,
+every task must end with the first error injected into it, a task that
+succeeded must have updated its L2P entry, a task that failed may have done so
+only before a DRAM error, a read with a DRAM error must not have written the
+host, and the stored content must equal the replay.
 
 .. list-table::
    :header-rows: 1
@@ -355,21 +464,45 @@ first error injected into it, and the stored content must equal the replay.
    * - reset
      - reset with 150 tasks in flight, then random traffic from the first
        cycle after reset on an empty store
+   * - dram_errors
+     - random with DRAM errors on 3% of all index and map operations, also
+       with media and DMA errors, in verify mode and with partial writes
+   * - dram_phase
+     - random with DRAM errors on 25% of one operation (``+err_op``): lookup,
+       pin, alloc, upsert, setloc, l2p_lookup (reads and merges), l2p_update,
+       decrement (also after a verify mismatch and after a write fault),
+       readloc, delete, push, l2p_sync and sync_all. Sixteen contents over
+       eight chunks, so that overwrites free blocks often. Each run fails
+       unless the error met its operation, and the decrement and lookup runs
+       unless it met the paths named.
+   * - fua
+     - random with 60% FUA, also with dedup off and with partial writes in
+       verify mode. Fails unless syncs occur and a younger task of the chunk
+       passes a pending sync.
+   * - flush
+     - random with 20% Flush
+   * - ct_classes
+     - eight writes of one content hashed together, a later hit, a new
+       content and a zero chunk, then random, in trust and verify mode. Fails
+       unless every class occurs.
 
 Results
 -------
 
-Both simulators run every line of ``tests.txt`` (30 tests of 19 kinds)
-through the Makefile's test suites, and all 30 pass in each. With
-``CBG_TB_FULL`` the ``random``, ``same_digest`` and ``reset`` tests were run
-in one of the two simulators, and they pass.
+Both simulators run every line of ``tests.txt`` (55 tests of 24 kinds)
+through the Makefile's test suites, and all 55 pass in each. The full
+configuration (``CBG_TB_FULL``) was not run with the DRAM error, FUA, Flush
+and class tests.
 
 Each test prints its cover counts. Over the suite the back-to-back acquire of
 one digest, an acquire in the cycle after a release of its key, back-to-back
 hazard inserts on one chunk, dying and saturated pins, skipped deletes,
-verify mismatches, Capacity Exceeded, overlapping flash reads of one block
-and waited duplicates all occur. The same_digest, dying_pin, saturate and
-reads_overlap tests fail when their own event does not occur.
+verify mismatches, Capacity Exceeded, overlapping flash reads of one block,
+waited duplicates, every result class, FUA syncs passed by younger tasks of
+their chunk and DRAM errors on each of the thirteen index and map operations
+all occur. The same_digest, dying_pin, saturate, reads_overlap, dram_errors,
+dram_phase, fua, flush and ct_classes tests fail when their own event does
+not occur.
 
 We checked that the testbench catches protocol faults by running it on
 copies of the unit with one fault each:
@@ -396,11 +529,22 @@ copies of the unit with one fault each:
    * - read leaves its chain at the lookup instead of after its flash read
      - read of a block on the ring (read_overwrite, read_write_race with
        ``+read_delay=100``)
+   * - a MapError on the L2P update taken as a normal answer
+     - task asks the map after its DRAM error (dram_phase with
+       ``+err_op=l2p_update``)
+   * - FUA write without its L2P sync
+     - FUA task reports before its L2P sync (fua)
+   * - span ended at the sync answer instead of the L2P update
+     - wrong span of a FUA chunk (fua)
+   * - every hit reported as a plain duplicate
+     - waited duplicate reported as class 2 (ct_classes)
 
-Synthesis of the full configuration (256 tags) at the slow corner gives about
+Synthesis of the full configuration (256 tags) at the slow corner gave about
 195,000 cells and 42,600 flops, most of them the key and count flops of the
-two tables, and 44 RAM macros. The layout estimate meets the 3.0 ns clock
-with a few picoseconds to spare.
+two tables, and 44 RAM macros. The layout estimate met the 3.0 ns clock with
+a few picoseconds to spare. These figures predate the split into step and
+issue modules and the DRAM error and sync steps, which widen the context by
+21 bits, and synthesis has not been run again since.
 
 Not yet built
 -------------
@@ -409,7 +553,5 @@ Not yet built
   (decision 4), as explained under Errors.
 - A partial Write Zeroes needs a chunk buffer, which ``cbg_prp_dma`` does not
   allocate for Write Zeroes. Without one the task ends with Internal Error.
-- The map and index error results (DRAM error) are not handled apart from
-  their normal results.
 - The one-owner invariant is written for the prover but has not been proved.
 

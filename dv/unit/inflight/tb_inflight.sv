@@ -35,6 +35,19 @@ module tb_inflight;
     bit           done;
     content_t     read_result;
     bit           read_seen;
+    bit           dram_error;
+    bit           committed;
+    bit           synced;
+    bit           sync_all;
+    bit           flushed;
+    bit           hashed;
+    bit           pinned;
+    bit           pin_dropped;
+    bit           waited;
+    digest_t      digest;
+    longint       acquired_at;
+    longint       committed_at;
+    block_t       freeing_block;
   } task_rec_t;
 
   // Clock, reset, run control
@@ -72,6 +85,12 @@ module tb_inflight;
   int unsigned pct_read = 25;
   int unsigned pct_zeroes = 5;
   int unsigned pct_dealloc = 5;
+  int unsigned fua_pct = 10;
+  int unsigned dram_err_pct = 0;
+  // Operations that may get a DRAM error: bits 0 to 3 are the index
+  // operations, bit 4 + op the map operations
+  logic [15:0] dram_err_ops = '1;
+  int target_op = -1;
 
   // DUT ports
   glb_cfg_t glb_cfg;
@@ -207,6 +226,15 @@ module tb_inflight;
   int unsigned cover_waited = 0;
   int unsigned cover_delete_skipped = 0;
   int unsigned cover_insert_b2b = 0;
+  int unsigned cover_dram_error[16] = '{default: 0};
+  int unsigned cover_sync = 0;
+  int unsigned cover_sync_all = 0;
+  int unsigned cover_sync_overtaken = 0;
+  int unsigned cover_class[4] = '{default: 0};
+  bit dram_errors_seen = 0;
+  int unsigned cover_error_read = 0;
+  int unsigned cover_error_dropped_pin = 0;
+  int unsigned cover_error_write_fault = 0;
 
   function automatic digest_t digest_of(content_t content);
     logic [63:0] top;
@@ -235,11 +263,69 @@ module tb_inflight;
     if (tasks[id].expect_status == StsSuccess) tasks[id].expect_status = status;
   endfunction
 
+  // DRAM error on an index (0 to 3) or map (4 + op) operation of one task
+  function automatic bit dram_error(int id, int op);
+    if (!dram_err_ops[op] || !chance(dram_err_pct)) return 0;
+    tasks[id].dram_error = 1;
+    fail_first(id, StsInternalError);
+    cover_dram_error[op]++;
+    dram_errors_seen = 1;
+    if (tasks[id].kind == KindRead) cover_error_read++;
+    else if (tasks[id].pin_dropped && !tasks[id].committed) cover_error_dropped_pin++;
+    else if (tasks[id].expect_status == StsWriteFault) cover_error_write_fault++;
+    return 1;
+  endfunction
+
+  // After a DRAM error the task's normal path ends, so it asks no server for
+  // anything more
+  function automatic void check_no_request(tag_t tag, string server);
+    int id;
+    id = tag_task[tag];
+    if (id >= 0 && tasks[id].dram_error && !tasks[id].done)
+      $error("task %0d asks %s after its DRAM error", id, server);
+  endfunction
+
   always_comb begin
     for (int index = 0; index < int'(NumBufs); index++) begin
       buf_nonzero[index] = buf_content[index] != '0;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Digest queue model
+  // ---------------------------------------------------------------------------
+
+  // Tasks that acquired a digest key and have not released it yet, owners and
+  // waiters alike. A writer acquires when its SHA response is taken, and it
+  // has waited when an older task of its key is still here. Releases follow
+  // the ownership rule: the pin answer of a hit, the index location write of
+  // a miss, or the answer that ends the task's path early.
+  typedef struct {
+    int          id;
+    logic [63:0] key;
+  } holder_t;
+  holder_t holders[$];
+
+  function automatic logic [63:0] key_of(int unsigned ns, digest_t digest);
+    return {dom_t'(ns / 2), digest[DigestW-1-:60]};
+  endfunction
+
+  function automatic bit acquire(int id, logic [63:0] key);
+    bit queued;
+    queued = 0;
+    foreach (holders[position]) if (holders[position].key == key) queued = 1;
+    holders.push_back('{id, key});
+    return queued;
+  endfunction
+
+  function automatic void release_key(int id);
+    foreach (holders[position]) begin
+      if (holders[position].id == id) begin
+        holders.delete(position);
+        return;
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Server models: random latency, random response order, ready back-pressure
@@ -290,7 +376,10 @@ module tb_inflight;
       longint unsigned due[$];
       int pick;
       due.delete();
-      if (dma_req_valid && dma_req_ready) dma_jobs.push_back('{due_after(0), dma_req});
+      if (dma_req_valid && dma_req_ready) begin
+        check_no_request(dma_req.tag, "DMA");
+        dma_jobs.push_back('{due_after(0), dma_req});
+      end
       if (dma_rsp_valid && dma_rsp_ready) dma_rsp_valid <= 1'b0;
       if (!dma_rsp_valid || dma_rsp_ready) begin
         foreach (dma_jobs[position]) due.push_back(dma_jobs[position].due);
@@ -341,8 +430,17 @@ module tb_inflight;
       longint unsigned due[$];
       int pick;
       due.delete();
-      if (sha_req_valid && sha_req_ready) sha_jobs.push_back('{due_after(0), sha_req});
-      if (sha_rsp_valid && sha_rsp_ready) sha_rsp_valid <= 1'b0;
+      if (sha_req_valid && sha_req_ready) begin
+        check_no_request(sha_req.tag, "SHA");
+        sha_jobs.push_back('{due_after(0), sha_req});
+      end
+      if (sha_rsp_valid && sha_rsp_ready) begin
+        int id;
+        id = tag_task[sha_rsp.tag];
+        tasks[id].acquired_at = longint'(cycle);
+        tasks[id].waited = acquire(id, key_of(tasks[id].ns, sha_rsp.digest));
+        sha_rsp_valid <= 1'b0;
+      end
       if (sha_burst != 0 && sha_jobs.size() >= sha_burst) sha_release = 1;
       if (sha_burst != 0 && sha_jobs.size() == 0) sha_release = 0;
       if ((!sha_rsp_valid || sha_rsp_ready) && (sha_burst == 0 || sha_release)) begin
@@ -353,6 +451,7 @@ module tb_inflight;
           req = sha_jobs[pick].req;
           sha_jobs.delete(pick);
           if (!buf_held[req.buf_id]) $error("hash of buffer %0d, which is not held", req.buf_id);
+          tasks[tag_task[req.tag]].hashed = 1;
           sha_rsp.tag <= req.tag;
           sha_rsp.digest <= digest_of(buf_content[req.buf_id]);
           sha_rsp_valid <= 1'b1;
@@ -375,13 +474,29 @@ module tb_inflight;
     return -1;
   endfunction
 
+  idx_op_e idx_rsp_op;
   always @(posedge clk) begin
     if (rst_n) begin
       longint unsigned due[$];
       int pick;
       due.delete();
-      if (idx_req_valid && idx_req_ready) idx_jobs.push_back('{due_after(0), idx_req});
-      if (idx_rsp_valid && idx_rsp_ready) idx_rsp_valid <= 1'b0;
+      if (idx_req_valid && idx_req_ready) begin
+        check_no_request(idx_req.tag, "the index");
+        idx_jobs.push_back('{due_after(0), idx_req});
+      end
+      if (idx_rsp_valid && idx_rsp_ready) begin
+        int id;
+        id = tag_task[idx_rsp.tag];
+        case (idx_rsp_op)
+          IdxLookup: if (idx_rsp.result == IdxError) release_key(id);
+          IdxUpsert: if (idx_rsp.result != IdxDone) release_key(id);
+          IdxReadLoc:
+          if (idx_rsp.result == IdxDone && idx_rsp.block == tasks[id].freeing_block)
+            void'(acquire(id, key_of(tasks[id].ns, idx_rsp.digest)));
+          default: release_key(id);
+        endcase
+        idx_rsp_valid <= 1'b0;
+      end
       if (!idx_rsp_valid || idx_rsp_ready) begin
         foreach (idx_jobs[position]) due.push_back(idx_jobs[position].due);
         pick = pick_due(due);
@@ -393,56 +508,64 @@ module tb_inflight;
           idx_jobs.delete(pick);
           rsp = '0;
           rsp.tag = req.tag;
-          case (req.op)
-            IdxLookup: begin
-              slot = find_digest(req.domain, req.digest);
-              if (slot >= 0) begin
-                rsp.result = IdxHit;
-                rsp.block = index_slot[slot].block;
-                rsp.loc = '{LocBucket, 30'(slot), 6'd0};
-              end else begin
-                rsp.result = IdxMiss;
-              end
-            end
-            IdxUpsert: begin
-              slot = find_digest(req.domain, req.digest);
-              if (slot < 0) begin
-                foreach (index_slot[free_slot]) begin
-                  if (!index_slot[free_slot].valid && slot < 0) slot = free_slot;
+          // A DRAM error answers with junk and changes nothing
+          if (dram_error(tag_task[req.tag], int'(req.op))) begin
+            rsp.result = IdxError;
+            rsp.block = block_t'($urandom_range(num_blocks - 1));
+            rsp.digest = digest_of({$urandom, $urandom});
+            rsp.loc = '{LocBucket, 30'($urandom_range(IndexSlots - 1)), 6'd0};
+          end else
+            case (req.op)
+              IdxLookup: begin
+                slot = find_digest(req.domain, req.digest);
+                if (slot >= 0) begin
+                  rsp.result = IdxHit;
+                  rsp.block = index_slot[slot].block;
+                  rsp.loc = '{LocBucket, 30'(slot), 6'd0};
+                end else begin
+                  rsp.result = IdxMiss;
                 end
               end
-              if (slot >= 0) begin
-                index_slot[slot] = '{1, req.domain, req.digest, req.block};
-                rsp.result = IdxDone;
-                rsp.loc = '{LocBucket, 30'(slot), 6'd0};
-              end else begin
-                rsp.result = IdxNotIndexed;
+              IdxUpsert: begin
+                slot = find_digest(req.domain, req.digest);
+                if (slot < 0) begin
+                  foreach (index_slot[free_slot]) begin
+                    if (!index_slot[free_slot].valid && slot < 0) slot = free_slot;
+                  end
+                end
+                if (slot >= 0) begin
+                  index_slot[slot] = '{1, req.domain, req.digest, req.block};
+                  rsp.result = IdxDone;
+                  rsp.loc = '{LocBucket, 30'(slot), 6'd0};
+                end else begin
+                  rsp.result = IdxNotIndexed;
+                end
+                if (on_ring(req.block)) $error("upsert names block %0d on the ring", req.block);
               end
-              if (on_ring(req.block)) $error("upsert names block %0d on the ring", req.block);
-            end
-            IdxReadLoc: begin
-              slot = int'(req.loc.bucket);
-              if (index_slot[slot].valid) begin
-                rsp.result = IdxDone;
-                rsp.domain = index_slot[slot].domain;
-                rsp.digest = index_slot[slot].digest;
-                rsp.block  = index_slot[slot].block;
-              end else begin
-                rsp.result = IdxMiss;
+              IdxReadLoc: begin
+                slot = int'(req.loc.bucket);
+                if (index_slot[slot].valid) begin
+                  rsp.result = IdxDone;
+                  rsp.domain = index_slot[slot].domain;
+                  rsp.digest = index_slot[slot].digest;
+                  rsp.block  = index_slot[slot].block;
+                end else begin
+                  rsp.result = IdxMiss;
+                end
               end
-            end
-            default: begin
-              slot = int'(req.loc.bucket);
-              if (index_slot[slot].valid && index_slot[slot].block == req.block) begin
-                index_slot[slot].valid = 0;
-                rsp.result = IdxDone;
-              end else begin
-                rsp.result = IdxMiss;
-                cover_delete_skipped++;
+              default: begin
+                slot = int'(req.loc.bucket);
+                if (index_slot[slot].valid && index_slot[slot].block == req.block) begin
+                  index_slot[slot].valid = 0;
+                  rsp.result = IdxDone;
+                end else begin
+                  rsp.result = IdxMiss;
+                  cover_delete_skipped++;
+                end
               end
-            end
-          endcase
+            endcase
           idx_rsp <= rsp;
+          idx_rsp_op <= req.op;
           idx_rsp_valid <= 1'b1;
         end
       end
@@ -455,14 +578,34 @@ module tb_inflight;
   end
 
   // Map: L2P, counts, locations and the free ring
+  map_op_e map_rsp_op;
+  int unsigned sync_open[NumNs][MaxChunks] = '{default: 0};
+
   always @(posedge clk) begin
     if (rst_n) begin
       longint unsigned due[$];
       int pick;
       due.delete();
-      if (map_req_valid && map_req_ready)
+      if (map_req_valid && map_req_ready) begin
+        check_no_request(map_req.tag, "the map");
+        if ((map_req.op == MapL2pUpdate || map_req.op == MapL2pLookup) &&
+            sync_open[map_req.ns][map_req.chunk] != 0)
+          cover_sync_overtaken++;
+        if (map_req.op == MapL2pSync) sync_open[map_req.ns][map_req.chunk]++;
         map_jobs.push_back('{due_after((map_req.op == MapPin) ? pin_delay : 0), map_req});
-      if (map_rsp_valid && map_rsp_ready) map_rsp_valid <= 1'b0;
+      end
+      if (map_rsp_valid && map_rsp_ready) begin
+        int id;
+        id = tag_task[map_rsp.tag];
+        case (map_rsp_op)
+          MapPin: if (map_rsp.result == MapOk || map_rsp.result == MapError) release_key(id);
+          MapAlloc: if (map_rsp.result != MapOk) release_key(id);
+          MapSetLoc: release_key(id);
+          MapL2pUpdate: if (map_rsp.result == MapOk) tasks[id].committed_at = longint'(cycle);
+          default: ;
+        endcase
+        map_rsp_valid <= 1'b0;
+      end
       if (!map_rsp_valid || map_rsp_ready) begin
         foreach (map_jobs[position]) due.push_back(map_jobs[position].due);
         pick = pick_due(due);
@@ -476,62 +619,95 @@ module tb_inflight;
           rsp = '0;
           rsp.tag = req.tag;
           rsp.result = MapOk;
-          case (req.op)
-            MapL2pLookup: rsp.entry = l2p[req.ns][req.chunk];
-            MapL2pUpdate: begin
-              rsp.entry = l2p[req.ns][req.chunk];
-              l2p[req.ns][req.chunk] = req.entry;
-              if (req.entry.state == MapBlock && count[req.entry.block] == 0)
-                $error("L2P update names block %0d with count 0", req.entry.block);
-            end
-            MapPin: begin
-              if (on_ring(req.block)) $error("pin reaches block %0d on the ring", req.block);
-              if (count[req.block] == 0) begin
-                rsp.result = MapDying;
-                cover_dying++;
-              end else if (count[req.block] >= count_limit) begin
-                rsp.result = MapSaturated;
-                cover_saturated++;
-              end else begin
-                count[req.block]++;
+          if (req.op == MapL2pSync) sync_open[req.ns][req.chunk]--;
+          // A DRAM error answers with junk and changes nothing
+          if (dram_error(id, 4 + int'(req.op))) begin
+            rsp.result = MapError;
+            rsp.entry = '{MapBlock, block_t'($urandom_range(num_blocks - 1))};
+            rsp.block = block_t'($urandom_range(num_blocks - 1));
+            rsp.loc = '{LocBucket, 30'($urandom_range(IndexSlots - 1)), 6'd0};
+          end else
+            case (req.op)
+              MapL2pLookup: rsp.entry = l2p[req.ns][req.chunk];
+              MapL2pUpdate: begin
+                rsp.entry = l2p[req.ns][req.chunk];
+                l2p[req.ns][req.chunk] = req.entry;
+                tasks[id].committed = 1;
+                if (req.entry.state == MapBlock && count[req.entry.block] == 0)
+                  $error("L2P update names block %0d with count 0", req.entry.block);
               end
-            end
-            MapAlloc: begin
-              if (ring.size() == 0) begin
-                rsp.result = MapRingEmpty;
-                fail_first(id, StsCapacityExceeded);
-                cover_capacity++;
-              end else begin
-                rsp.block = ring.pop_front();
-                count[rsp.block] = 1;
-                block_loc[rsp.block] = '0;
+              MapPin: begin
+                if (on_ring(req.block)) $error("pin reaches block %0d on the ring", req.block);
+                if (count[req.block] == 0) begin
+                  rsp.result = MapDying;
+                  cover_dying++;
+                end else if (count[req.block] >= count_limit) begin
+                  rsp.result = MapSaturated;
+                  cover_saturated++;
+                end else begin
+                  count[req.block]++;
+                  tasks[id].pinned = 1;
+                end
               end
-            end
-            MapDecrement: begin
-              if (count[req.block] == 0) $error("decrement of block %0d at count 0", req.block);
-              else count[req.block]--;
-              if (count[req.block] == 0) begin
-                rsp.result = MapReachedZero;
-                rsp.loc = block_loc[req.block];
+              MapAlloc: begin
+                if (ring.size() == 0) begin
+                  rsp.result = MapRingEmpty;
+                  fail_first(id, StsCapacityExceeded);
+                  cover_capacity++;
+                end else begin
+                  rsp.block = ring.pop_front();
+                  count[rsp.block] = 1;
+                  block_loc[rsp.block] = '0;
+                end
               end
-            end
-            MapSetLoc: begin
-              if (on_ring(req.block)) $error("location set on block %0d on the ring", req.block);
-              block_loc[req.block] = req.loc;
-            end
-            MapPush: begin
-              if (count[req.block] != 0)
-                $error("push of block %0d with count %0d", req.block, count[req.block]);
-              if (on_ring(req.block)) $error("push of block %0d twice", req.block);
-              foreach (index_slot[slot])
-              if (index_slot[slot].valid && index_slot[slot].block == req.block)
-                $error("push of block %0d, still indexed", req.block);
-              ring.push_back(req.block);
-              cover_freed++;
-            end
-            default: $error("map operation %0d", req.op);
-          endcase
+              MapDecrement: begin
+                if (count[req.block] == 0) $error("decrement of block %0d at count 0", req.block);
+                else count[req.block]--;
+                if (count[req.block] == 0) begin
+                  rsp.result = MapReachedZero;
+                  rsp.loc = block_loc[req.block];
+                  tasks[id].freeing_block = req.block;
+                end
+              end
+              MapSetLoc: begin
+                if (on_ring(req.block)) $error("location set on block %0d on the ring", req.block);
+                block_loc[req.block] = req.loc;
+              end
+              MapPush: begin
+                if (count[req.block] != 0)
+                  $error("push of block %0d with count %0d", req.block, count[req.block]);
+                if (on_ring(req.block)) $error("push of block %0d twice", req.block);
+                foreach (index_slot[slot])
+                if (index_slot[slot].valid && index_slot[slot].block == req.block)
+                  $error("push of block %0d, still indexed", req.block);
+                ring.push_back(req.block);
+                cover_freed++;
+              end
+              MapL2pSync: begin
+                // Only a FUA task syncs, and only the chunk it has just changed
+                if (!tasks[id].fua || !tasks[id].committed || tasks[id].synced ||
+                  int'(req.ns) != tasks[id].ns || int'(req.chunk) != tasks[id].chunk)
+                  $error(
+                      "L2P sync of ns %0d chunk %0d from task %0d (fua %0d committed %0d)",
+                      req.ns,
+                      req.chunk,
+                      id,
+                      tasks[id].fua,
+                      tasks[id].committed
+                  );
+                tasks[id].synced = 1;
+                cover_sync++;
+              end
+              MapSyncAll: begin
+                if (tasks[id].kind != KindFlush || tasks[id].sync_all)
+                  $error("sync of all lines from task %0d of kind %0d", id, tasks[id].kind);
+                tasks[id].sync_all = 1;
+                cover_sync_all++;
+              end
+              default: $error("map operation %0d", req.op);
+            endcase
           map_rsp <= rsp;
+          map_rsp_op <= req.op;
           map_rsp_valid <= 1'b1;
         end
       end
@@ -540,23 +716,33 @@ module tb_inflight;
       map_rsp_valid <= 1'b0;
       map_req_ready <= 1'b0;
       map_jobs.delete();
+      foreach (sync_open[ns, chunk]) sync_open[ns][chunk] = 0;
     end
   end
 
   // Back end
+  be_op_e be_rsp_op;
   always @(posedge clk) begin
     if (rst_n) begin
       longint unsigned due[$];
       int pick;
       due.delete();
       if (be_req_valid && be_req_ready) begin
+        check_no_request(be_req.tag, "the back end");
+        // A Flush flushes the back end only after its L2P lines are in DRAM
+        if (be_req.op == BeFlush && tasks[tag_task[be_req.tag]].kind == KindFlush &&
+            !tasks[tag_task[be_req.tag]].sync_all)
+          $error("back-end flush of task %0d before its sync", tag_task[be_req.tag]);
         be_jobs.push_back('{due_after((be_req.op == BeRead) ? read_delay : 0), be_req});
         if (be_req.op == BeRead) begin
           be_reads_open[be_req.block]++;
           if (be_reads_open[be_req.block] > 1) cover_read_overlap++;
         end
       end
-      if (be_rsp_valid && be_rsp_ready) be_rsp_valid <= 1'b0;
+      if (be_rsp_valid && be_rsp_ready) begin
+        if (be_rsp_op == BeWrite && be_rsp.result != BeOk) release_key(tag_task[be_rsp.tag]);
+        be_rsp_valid <= 1'b0;
+      end
       if (!be_rsp_valid || be_rsp_ready) begin
         foreach (be_jobs[position]) due.push_back(be_jobs[position].due);
         pick = pick_due(due);
@@ -596,12 +782,17 @@ module tb_inflight;
               if (on_ring(req.block)) $error("verify of block %0d on the ring", req.block);
               if (flash[req.block] != buf_content[req.buf_id] || chance(corrupt_pct)) begin
                 be_rsp.result <= BeMismatch;
+                tasks[id].pin_dropped = 1;
                 cover_mismatch++;
               end
             end
             BeZeroFill: buf_content[req.buf_id] = merge(buf_content[req.buf_id], '0, req.sectors);
+            BeFlush: begin
+              if (tasks[id].kind == KindFlush) tasks[id].flushed = 1;
+            end
             default: ;
           endcase
+          be_rsp_op <= req.op;
           be_rsp_valid <= 1'b1;
         end
       end
@@ -612,6 +803,37 @@ module tb_inflight;
       be_jobs.delete();
     end
   end
+
+  // Class and span of a result, and the syncs that must come before it
+  function automatic void check_result(int id);
+    ct_class_e expect_class;
+    logic [SpanW-1:0] expect_span;
+    expect_class = CtNone;
+    expect_span  = '0;
+    // Every hashed chunk has a class, a partial Write Zeroes that left data
+    // in the chunk too
+    if (task_done.status == StsSuccess && tasks[id].hashed) begin
+      if (tasks[id].pinned && !tasks[id].pin_dropped)
+        expect_class = tasks[id].waited ? CtDupWaited : CtDuplicate;
+      else expect_class = CtUnique;
+      expect_span = SpanW'(tasks[id].committed_at - tasks[id].acquired_at);
+    end
+    cover_class[task_done.ct_class]++;
+    if (task_done.ct_class != expect_class || task_done.span != expect_span)
+      $error(
+          "task %0d reports class %0d span %0d, expected class %0d span %0d",
+          id,
+          task_done.ct_class,
+          task_done.span,
+          expect_class,
+          expect_span
+      );
+    if (task_done.status == StsSuccess && tasks[id].fua && tasks[id].committed && !tasks[id].synced)
+      $error("FUA task %0d reports before its L2P sync", id);
+    if (task_done.status == StsSuccess && tasks[id].kind == KindFlush &&
+        !(tasks[id].sync_all && tasks[id].flushed))
+      $error("Flush task %0d reports before its sync and back-end flush", id);
+  endfunction
 
   // Buffer releases and results
   always @(posedge clk) begin
@@ -630,6 +852,7 @@ module tb_inflight;
           tasks[id].done   = 1;
           tasks[id].status = task_done.status;
           if (task_done.ct_class == CtDupWaited) cover_waited++;
+          check_result(id);
         end
       end
       task_done_ready <= chance(done_ready_pct);
@@ -645,15 +868,15 @@ module tb_inflight;
   always @(posedge clk) begin
     if (rst_n) begin
       logic op_valid;
-      op_valid = u_dut.digest_op;
-      if (op_valid && !u_dut.digest_release) begin
-        if (last_acquire && last_acquire_key == u_dut.digest_op_key) cover_acquire_b2b++;
-        if (last_release && last_release_key == u_dut.digest_op_key) cover_release_acquire++;
+      op_valid = u_dut.step.digest_op;
+      if (op_valid && !u_dut.step.digest_release) begin
+        if (last_acquire && last_acquire_key == u_dut.step.digest_key) cover_acquire_b2b++;
+        if (last_release && last_release_key == u_dut.step.digest_key) cover_release_acquire++;
       end
-      last_acquire <= op_valid && !u_dut.digest_release;
-      last_acquire_key <= u_dut.digest_op_key;
-      last_release <= op_valid && u_dut.digest_release;
-      last_release_key <= u_dut.digest_op_key;
+      last_acquire <= op_valid && !u_dut.step.digest_release;
+      last_acquire_key <= u_dut.step.digest_key;
+      last_release <= op_valid && u_dut.step.digest_release;
+      last_release_key <= u_dut.step.digest_key;
     end else begin
       last_acquire <= 1'b0;
       last_release <= 1'b0;
@@ -667,7 +890,7 @@ module tb_inflight;
     if (rst_n) begin
       logic insert;
       logic [NsW+ChunkW-1:0] key;
-      insert = u_dut.hazard_op && u_dut.hazard_kind == 2'd0;
+      insert = u_dut.step.hazard_op && u_dut.step.hazard_kind == 2'd0;
       key = {u_dut.stage3_context.info.ns, u_dut.stage3_context.info.chunk};
       if (insert && last_insert && key == last_insert_key) cover_insert_b2b++;
       last_insert <= insert;
@@ -723,14 +946,27 @@ module tb_inflight;
         data: data,
         dedup: mode_dedup,
         verify: mode_verify,
-        fua: chance(10),
+        fua: chance(fua_pct),
         has_buf: has_buf,
         buf_id: buf_id,
         expect_status: StsSuccess,
         status: StsSuccess,
         done: 0,
         read_result: '0,
-        read_seen: 0
+        read_seen: 0,
+        dram_error: 0,
+        committed: 0,
+        synced: 0,
+        sync_all: 0,
+        flushed: 0,
+        hashed: 0,
+        pinned: 0,
+        pin_dropped: 0,
+        waited: 0,
+        digest: '0,
+        acquired_at: 0,
+        committed_at: 0,
+        freeing_block: '0
     };
     tasks.push_back(rec);
 
@@ -865,12 +1101,15 @@ module tb_inflight;
       end
     end
     foreach (ring[position]) on_ring_count[ring[position]]++;
+    // A DRAM error may leave a count too high or a block off the ring, never
+    // a count too low or a counted block on the ring
     for (int block = 0; block < int'(num_blocks); block++) begin
-      if (count[block] != refs[block]) begin
+      if (dram_errors_seen ? (count[block] < refs[block]) : (count[block] != refs[block])) begin
         $error("block %0d has count %0d and %0d L2P references", block, count[block], refs[block]);
         errors++;
       end
-      if ((on_ring_count[block] + ((count[block] != 0) ? 1 : 0)) != 1) begin
+      if (dram_errors_seen ? (on_ring_count[block] + ((count[block] != 0) ? 1 : 0)) > 1 :
+          (on_ring_count[block] + ((count[block] != 0) ? 1 : 0)) != 1) begin
         $error("block %0d is on the ring %0d times with count %0d", block, on_ring_count[block],
                count[block]);
         errors++;
@@ -880,7 +1119,8 @@ module tb_inflight;
       if (index_slot[slot].valid) begin
         block_t block;
         block = index_slot[slot].block;
-        if (count[block] == 0) $error("index entry %0d names free block %0d", slot, block);
+        if (dram_errors_seen ? on_ring(block) : (count[block] == 0))
+          $error("index entry %0d names free block %0d", slot, block);
         if (digest_of(flash[block]) != index_slot[slot].digest)
           $error("index entry %0d names block %0d of other content", slot, block);
         for (int other = slot + 1; other < int'(IndexSlots); other++) begin
@@ -897,6 +1137,15 @@ module tb_inflight;
   // Replays every chunk in task order and checks reads, statuses and contents
   task automatic check_replay();
     foreach (tasks[id]) begin
+      bit changes;
+      changes = tasks[id].kind == KindWrite || tasks[id].kind == KindZeroes ||
+          (tasks[id].kind == KindDealloc && tasks[id].sectors == '1);
+      if (tasks[id].done && tasks[id].status == StsSuccess && changes && !tasks[id].committed)
+        $error("task %0d succeeded without an L2P update", id);
+      if (tasks[id].committed && tasks[id].status != StsSuccess && !tasks[id].dram_error)
+        $error("task %0d failed with status %h after its L2P update", id, tasks[id].status);
+      if (tasks[id].kind == KindRead && tasks[id].status == StsInternalError && tasks[id].read_seen)
+        $error("read %0d wrote the host after a DRAM error", id);
       if (tasks[id].done && tasks[id].status != tasks[id].expect_status)
         $error(
             "task %0d kind %0d ended with status %h, expected %h",
@@ -914,7 +1163,10 @@ module tb_inflight;
         for (int position = 0; position < chunk_order[ns][chunk].size(); position++) begin
           int id;
           id = chunk_order[ns][chunk][position];
-          if (tasks[id].status != StsSuccess) continue;
+          // A task whose L2P update went through counts, even if a later
+          // step failed
+          if (tasks[id].kind != KindRead && !tasks[id].committed) continue;
+          if (tasks[id].kind == KindRead && tasks[id].status != StsSuccess) continue;
           case (tasks[id].kind)
             KindWrite: content = merge(content, tasks[id].data, tasks[id].sectors);
             KindZeroes: content = merge(content, '0, tasks[id].sectors);
@@ -976,6 +1228,8 @@ module tb_inflight;
     end
     for (int block = 0; block < int'(num_blocks); block++) ring.push_back(block_t'(block));
     foreach (index_slot[slot]) index_slot[slot] = '{0, '0, '0, '0};
+    holders.delete();
+    dram_errors_seen = 0;
   endtask
 
 
@@ -1114,6 +1368,45 @@ module tb_inflight;
         end
         wait_quiet();
       end
+      "dram_errors": begin
+        run_random();
+        if (!dram_errors_seen) $error("no DRAM error injected");
+      end
+      "dram_phase": begin
+        run_random();
+        if (cover_dram_error[target_op] == 0) $error("no DRAM error on operation %0d", target_op);
+        if (target_op == 4 + int'(MapDecrement)) begin
+          if (mode_verify && cover_error_dropped_pin == 0)
+            $error("no DRAM error on the decrement of a dropped pin");
+          if (media_err_pct != 0 && cover_error_write_fault == 0)
+            $error("no DRAM error on the decrement after a write fault");
+        end
+        if (target_op == 4 + int'(MapL2pLookup) && (cover_error_read == 0 ||
+            cover_dram_error[target_op] == cover_error_read))
+          $error("DRAM errors did not meet both a read and a merge lookup");
+      end
+      "fua": begin
+        run_random();
+        if (cover_sync == 0 || cover_sync_overtaken == 0)
+          $error("%0d L2P syncs, %0d passed by younger tasks", cover_sync, cover_sync_overtaken);
+      end
+      "flush": begin
+        run_random();
+        if (cover_sync_all == 0) $error("no Flush synced");
+      end
+      "ct_classes": begin
+        // Waiters on one owner, a hit at once, then a new content and a zero chunk
+        run_same_content(8, contents[1]);
+        sha_burst = 0;
+        issue(KindWrite, 1, 0, contents[1], '1);
+        wait_quiet();
+        issue(KindWrite, 1, 1, contents[2], '1);
+        issue(KindWrite, 1, 2, '0, '1);
+        wait_quiet();
+        run_random();
+        foreach (cover_class[class_index])
+        if (cover_class[class_index] == 0) $error("no result of class %0d", class_index);
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -1155,6 +1448,40 @@ module tb_inflight;
         mode_partial = 1;
         num_tasks = 300;
       end
+      "dram_errors": dram_err_pct = 3;
+      "dram_phase": begin
+        string name;
+        if (!$value$plusargs("err_op=%s", name)) name = "lookup";
+        case (name)
+          "lookup": target_op = int'(IdxLookup);
+          "upsert": target_op = int'(IdxUpsert);
+          "readloc": target_op = int'(IdxReadLoc);
+          "delete": target_op = int'(IdxDelete);
+          "l2p_lookup": target_op = 4 + int'(MapL2pLookup);
+          "l2p_update": target_op = 4 + int'(MapL2pUpdate);
+          "pin": target_op = 4 + int'(MapPin);
+          "alloc": target_op = 4 + int'(MapAlloc);
+          "decrement": target_op = 4 + int'(MapDecrement);
+          "setloc": target_op = 4 + int'(MapSetLoc);
+          "push": target_op = 4 + int'(MapPush);
+          "l2p_sync": target_op = 4 + int'(MapL2pSync);
+          "sync_all": target_op = 4 + int'(MapSyncAll);
+          default: $fatal(1, "unknown operation %s", name);
+        endcase
+        dram_err_ops = '0;
+        dram_err_ops[target_op] = 1'b1;
+        // Many contents over many chunks, so that overwrites free blocks often
+        dram_err_pct = 25;
+        num_tasks = 600;
+        num_contents = 16;
+        num_chunks = 8;
+        num_blocks = 40;
+        if (name == "l2p_sync") fua_pct = 60;
+        if (name == "sync_all") pct_write = 45;
+      end
+      "fua": fua_pct = 60;
+      "flush": pct_write = 45;
+      "ct_classes": sha_burst = 8;
       default: ;
     endcase
     void'($value$plusargs("tasks=%d", num_tasks));
@@ -1170,6 +1497,9 @@ module tb_inflight;
     void'($value$plusargs("read_delay=%d", read_delay));
     void'($value$plusargs("shared_tags=%d", shared_tags));
     void'($value$plusargs("tag_floor=%d", tag_floor));
+    void'($value$plusargs("fua_pct=%d", fua_pct));
+    void'($value$plusargs("dram_err_pct=%d", dram_err_pct));
+    if ($test$plusargs("dedup_off")) mode_dedup = 0;
     if ($test$plusargs("verify")) mode_verify = 1;
     if ($test$plusargs("partial")) mode_partial = 1;
   endtask
@@ -1183,8 +1513,8 @@ module tb_inflight;
           cycle,
           u_dut.event_step.source,
           u_dut.event_step.tag,
-          u_dut.current.info.tag,
-          u_dut.current.phase
+          u_dut.u_step.current.info.tag,
+          u_dut.current_phase
       );
   end
 
@@ -1228,6 +1558,11 @@ module tb_inflight;
              cover_waited);
     $display("covers: delete_skipped %0d insert_b2b %0d tasks %0d cycles %0d",
              cover_delete_skipped, cover_insert_b2b, tasks.size(), cycle);
+    $display("covers: classes %0d %0d %0d %0d sync %0d overtaken %0d sync_all %0d", cover_class[0],
+             cover_class[1], cover_class[2], cover_class[3], cover_sync, cover_sync_overtaken,
+             cover_sync_all);
+    $display("covers: dram errors %p read %0d dropped_pin %0d write_fault %0d", cover_dram_error,
+             cover_error_read, cover_error_dropped_pin, cover_error_write_fault);
     $display("TEST PASSED");
     $finish;
   end
