@@ -36,17 +36,27 @@ for the same seed.
        as a page or a list pointer with a random qword offset, chained lists
        (a short first list page forces chaining), SQ tail and CQ head
        doorbells through BAR0, CQE consumption with phase checking, and SQ
-       head tracking from each CQE.
+       head tracking from each CQE. A slow host polls its CQs only every so
+       many cycles and rings the head doorbell late.
    * - Interrupt checker
-     - Counts the CQEs that become visible per MSI-X vector. Every MSI-X
-       request must leave the number of requests at or below the number of
-       visible CQEs of its vector, and at every quiescent point the last
-       request of each vector must come after its last visible CQE.
+     - Follows the coalescing count and time of every CQ. An MSI-X request
+       must be due on some CQ of its vector when it is offered (count + 1
+       CQEs arrived, or the oldest waited (time - 1) x 256 cycles), and every
+       CQE must be signalled by a request offered within 16 cycles of its CQ
+       reaching its count, or within time x 256 + 16 cycles. The slack grows
+       while the MSI-X port holds another request. The checker also checks
+       the phase of every CQE as it is written, and at a quiescent point
+       every CQE must be signalled, except fewer than count + 1 on a CQ
+       without a time limit.
    * - DRAM model
      - 256-bit AXI4 slave with settable latency (60 cycles by default) and
        jitter, out-of-order responses by ID, back-pressure, and a backdoor to
        read and preload the image. Every burst must be one 64-byte line (two
-       beats at a line-aligned address) with all strobes set.
+       beats at a line-aligned address) with all strobes set. A test can
+       answer a share of line reads and writes with SLVERR or DECERR. Read
+       data of an error response is junk, and a failed write leaves the line
+       unchanged. The model also keeps the image as acknowledged by write
+       responses, for the durability checks.
    * - Flash model
      - Command and completion queues and both data streams, a block store,
        latency from 50 to 400 cycles (or full rate), write data checked to
@@ -60,7 +70,10 @@ for the same seed.
        the DRAM regions through the backdoor with a shuffled free ring, loads
        the ring, serves the mailbox (CC writes and admin commands: Create and
        Delete I/O SQ and CQ, Set and Get Features for the queue count), stops
-       fetch, waits for idle and cleans the cache.
+       fetch, waits for idle and cleans the cache. It holds Asynchronous Event
+       Requests and releases them without a CQE when CC.EN is cleared. On an
+       error event it checks that CSTS.CFS is set and, unless a test says
+       otherwise, clears it.
 
 Reference model
 ---------------
@@ -183,6 +196,138 @@ Tests
        reads.
    * - dedup_off
      - Identical chunks with dedup off take one block each.
+   * - ct_waited_guess
+     - Constant-time mode against a guessing tenant. Namespace 1 writes each
+       fresh content to two LBAs at once, so one write waits for the other's
+       index update, then writes a guess that namespace 2 of its domain
+       holds, or that only domain 1 holds, or that nobody holds. The mean
+       latencies of held and other guesses must be under 2% apart.
+   * - ct_mode_change
+     - Constant-time mode switched on and off for namespace 1 every 2,000 to
+       6,000 cycles under writes. Namespace 2 of the same domain runs without
+       the mode, and its duplicates must be more than 2% faster than its
+       unique writes.
+   * - token_buckets
+     - Namespace 3 throttled by its byte bucket (2,048 bytes per 256 cycles)
+       and namespace 4 by its command bucket (one per 256 cycles), both
+       reading unwritten chunks at depth 48, their caps together larger than
+       the shared slot pool, beside a reader of namespace 1 in domain 0.
+       Over 100,000 cycles from a reload each completes what the register
+       map's bucket rule gives, within two commands of overshoot and the
+       commands its SQ held at the two ends of the window. The levels,
+       sampled every 200 cycles, may not fall more than two commands below
+       the dispatch that took them under zero. Each throttled SQ holds at
+       most its floor plus cap slots (SQ_COUNT), and the reader's 99th
+       percentile grows at most 25%.
+   * - wrr_urgent
+     - Weighted round robin with weights 4, 2 and 1 and a burst of 2, seen in
+       the order of SQE fetches at the host. Twelve SQs per class start with
+       32 commands each, more than the 16 fetch tags can serve, because a
+       queue with a burst in flight is not eligible. The SQEs of each class
+       fetched until the first SQ runs dry must match 4/7, 2/7 and 1/7 of all
+       within two bursts of credit overrun plus the class weight (a round cut
+       short). Then an urgent SQ joins, and no weighted burst may be issued
+       between the urgent SQ's shortest observed turn after a burst and its
+       next burst.
+   * - coalescing_msix
+     - Two CQs on one vector (count 3, time 2), one on its own vector (count
+       7, time 3), one that signals every CQE and one with interrupts
+       disabled, under bursts of commands with idle gaps, once with MSI-X
+       ready always high and once with it mostly low. The interrupt checker
+       fails early and late requests here (elsewhere an early request is
+       only a warning), and the disabled CQ's vector must never be
+       requested.
+   * - cq_full_slow_host
+     - Two SQs on a CQ of 8 entries and one on a CQ of 4, a host that polls
+       every 600 cycles. No CQE may be lost, overwrite an unconsumed entry or
+       carry the wrong phase.
+   * - statistics
+     - Every counter of the register header, phase by phase: unique and zero
+       chunks, duplicates and overwrites that free blocks, reads and invalid
+       commands, media errors (against the flash model's record), verify
+       mismatches from corrupted reads, and writes past the last free block.
+       Nothing is held without constant-time mode, and msix_sent must equal
+       the requests the host took. The counters cannot be preloaded, so the
+       48-bit carry is not reached.
+   * - cache_partition
+     - Domain 1 floods 700 unique writes in ways 1 to 7. Namespace 1 (domain
+       0, way 0) must then read its chunks without a DRAM read of its L2P
+       lines, while namespace 4 (domain 2, way 1) must miss, which shows that
+       the flood evicts.
+   * - mshr_cap_isolation
+     - Namespace 1 reads 64 cached chunks at depth 4, alone and beside a
+       unique-write flood of domain 1 with an MSHR cap of 1. Both 99th
+       percentiles and read rates are printed, and the percentile may grow
+       at most 25%.
+   * - dram_errors
+     - The DRAM model answers about one line access in a hundred, at most 16
+       in all, with SLVERR or DECERR under mixed traffic. Only commands in
+       flight at an error may end with Internal Error, every error sets the
+       dram_error event with CSTS.CFS, and the image is checked by the weaker
+       rule (counts never too low, no referenced block free, an L2P line that
+       lost a write-back may hold any content of its history).
+   * - host_fetch_errors
+     - SLVERR on the SQE fetches of one SQ. The fetch_error event and
+       CSTS.CFS are set, no SQ is fetched while CFS is set, and once firmware
+       clears CFS the same SQEs run and complete.
+   * - prp_list_error
+     - SLVERR on a first or chained PRP list page of two commands in three.
+       Exactly those commands end with Data Transfer Error.
+   * - cqe_write_error
+     - SLVERR on the CQE write of one command. The CQE is lost without an
+       MSI-X request, the SQ's slot count drops to zero, cqe_error and
+       CSTS.CFS are set, and the other SQ keeps completing.
+   * - saturated_count
+     - A block preloaded with a count of 2^32 - 2 reaches 2^32 - 1 on the
+       next duplicate. The duplicate after that takes a new block, which the
+       index then names, and an overwrite and a deallocate leave the old
+       block at exactly 2^32 - 3. The reference adds the preloaded surplus to
+       the expected count.
+   * - dealloc_race
+     - Two chunks share a block. A deallocate of one, a write of the shared
+       content to a third and an overwrite of the second run on three queues
+       in all six orders, together, spaced and at random delays.
+   * - index_full
+     - Four buckets and the overflow store fill with 120 unique chunks.
+       Exactly 80 entries remain, table_full is raised, a duplicate of an
+       indexed chunk still shares its block and one of an unindexed chunk
+       gets a new block.
+   * - partial_merge_race
+     - Runs of one to three sectors of one chunk of a 512-byte namespace are
+       written from four queues at once. The chunk must end with every
+       sector written, whatever the order.
+   * - hot_chunk_reads
+     - Seven queues read one chunk at depth 4 while it is overwritten 16
+       times. Every read returns one content whole.
+   * - aer_cc_disable
+     - Firmware holds an Asynchronous Event Request when CC.EN is cleared.
+       Idle is reached, the request is released without a CQE and CSTS.RDY
+       clears.
+   * - admin_pool_full
+     - Writes held 20,000 cycles in the back end fill the namespace floor
+       and the shared slot pool (SQ_COUNT reads floor plus pool). An admin
+       command completes within 5,000 cycles.
+   * - command_checks
+     - Invalid opcode, fused, PSDT, namespace 0, 33, disabled and one with
+       slot floor and cap 0, LBA and DSM ranges past the end, a transfer over
+       MDTS and both PRP offset faults, among valid commands. Each gets its
+       status and changes no chunk.
+   * - fua_flush_random
+     - Random traffic with 30% FUA writes and 6% Flushes, DRAM reordering and
+       back-pressure. At each FUA or Flush completion the acknowledged DRAM
+       image names the data of every write it covers, or of a later write
+       to the same chunk.
+   * - reset_after_fua
+     - Reset right after four FUA completions, then right after a Flush
+       completion. The DRAM image left by the reset names the data of every
+       covered write.
+   * - flush_throughput
+     - Two Flushes of different namespaces beside four queues of unique
+       writes, with the durability check. Prints the Flush latency and the
+       write rate.
+
+The write_fua and flush_durable tests also check the durability rule at
+each completion, against the DRAM image as acknowledged by write responses.
 
 The reset tests (first_cycle_access, reset_mid_traffic and planned_reset)
 also check on every falling edge of a reset that each ready and valid output
@@ -199,7 +344,7 @@ lands.
 Performance targets
 -------------------
 
-Four tests measure the requirements' targets and fail when a figure misses
+Five tests measure the requirements' targets and fail when a figure misses
 its target. They run the models at the rates the targets name: DRAM at 60
 cycles with no jitter or back-pressure, and the flash back end at full rate.
 At full rate the flash model takes a command and a 64-byte data beat every
@@ -235,6 +380,15 @@ and the pools together take every slot, tag and buffer of the block.
        one queue at 128 unique writes, measured after the flood's first 256
        completions. The 99th percentile is the 495th of the 500 latencies in
        order, from submission to CQE.
+   * - perf_constant_time
+     - Namespace 1 in constant-time mode writes unique and duplicate 4 KiB
+       chunks in turn at depth 16 while namespace 3 (domain 1) floods unique
+       writes. The flash keeps its 50 to 400 cycle latency here, so that a
+       unique write is clearly slower than a duplicate. The duplicates rotate through 64 contents held by namespace 2,
+       and firmware seeds the means from the latency gap that namespace 2
+       shows without the mode. After 96 writes, the mean latencies from
+       submission to CQE of the next 160 unique and 160 duplicate writes must
+       be under 2% apart.
 
 ``make test`` runs these tests in Verilator and in the simulator. The figures
 below come from the same build and run commands that it uses for the top
@@ -265,8 +419,14 @@ Shares are given for namespaces 1 to 4 in order.
      - p99 growth at most 25%
      - 641 to 664 cycles (+3.6%)
      - 643 to 677 cycles (+5.3%)
+   * - perf_constant_time
+     - duplicate and unique means under 2% apart
+     - not run
+     - 5,500 and 5,721 cycles (3.9% apart)
 
-Every target is met. Each run took at most 246 seconds of wall time in
+The throughput, fairness and read-isolation targets are met. The
+constant-time target is missed, because the committed design does not build
+the mode yet. Each run took at most 246 seconds of wall time in
 Verilator (under 50 seconds of CPU time) and at most 156 seconds in the
 simulator, on an eight-core machine with other jobs running. The block
 completes about 23.3 bytes per cycle in the throughput and fairness tests, and the shares
@@ -305,9 +465,8 @@ fails for a point that was missed.
 Not yet covered
 ---------------
 
-The constant-time target (the means of duplicate and unique writes), the
-token-bucket and full-pool cases of the design
-review, overlapping reads of one hot chunk, adjacent 512-byte writes to one
-chunk in flight together, host AXI errors on SQE and CQE accesses, DRAM
-error responses, and a table-full index have no top-level test
-yet.
+The 48-bit carry of the statistics counters is not reached, because the
+counters cannot be preloaded. Task tags held per namespace are not visible at
+the ports, so token_buckets checks slots only. The DNR
+bit of a Namespace Not Ready completion is not checked, because the host
+model keeps only the status code.

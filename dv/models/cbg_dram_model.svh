@@ -7,6 +7,8 @@ class cbg_dram_burst;
   int unsigned beat;
   longint unsigned due;
   bit error;
+  logic [1:0] resp;
+  logic [255:0] data[$];
 endclass
 
 class cbg_dram_model;
@@ -21,6 +23,22 @@ class cbg_dram_model;
   int unsigned w_ready_percent = 100;
   bit reorder = 1;
   longint unsigned error_addr[$];
+
+  // Random error responses on line reads and writes, SLVERR or DECERR
+  int unsigned read_error_percent = 0;
+  int unsigned write_error_percent = 0;
+  int unsigned error_limit = 0;
+  int unsigned error_spacing = 0;
+  int unsigned errors_injected;
+  longint unsigned error_cycles[$];
+  longint unsigned read_error_addrs[$];
+  bit write_error_lines[longint unsigned];
+
+  // Image as acknowledged: a word with writes still waiting for their
+  // response reads as the last acknowledged value
+  logic [255:0] acked_value[longint unsigned];
+  int unsigned pending_writes[longint unsigned];
+  cbg_dram_burst resp_current;
 
   logic [255:0] words[longint unsigned];
   bit in_reset = 1;
@@ -52,6 +70,9 @@ class cbg_dram_model;
     write_resp.delete();
     read_hold = 0;
     resp_hold = 0;
+    resp_current = null;
+    acked_value.delete();
+    pending_writes.delete();
     vif.arready = 0;
     vif.awready = 0;
     vif.wready = 0;
@@ -69,6 +90,17 @@ class cbg_dram_model;
   function logic [255:0] peek_word(longint unsigned addr);
     longint unsigned index = addr >> 5;
     return words.exists(index) ? words[index] : '0;
+  endfunction
+
+  function logic [255:0] peek_acked_word(longint unsigned addr);
+    longint unsigned index = addr >> 5;
+    if (pending_writes.exists(index)) return acked_value[index];
+    return peek_word(addr);
+  endfunction
+
+  function logic [63:0] peek_acked_qword(longint unsigned addr);
+    logic [255:0] word = peek_acked_word(addr);
+    return word[(addr%32)/8*64+:64];
   endfunction
 
   function void poke_word(longint unsigned addr, logic [255:0] value);
@@ -107,6 +139,31 @@ class cbg_dram_model;
     foreach (error_addr[i]) begin
       if (error_addr[i] >= addr && error_addr[i] < addr + 32 * (len + 1)) return 1;
     end
+    return 0;
+  endfunction
+
+  function bit draw_error(int unsigned percent);
+    if (percent == 0 || errors_injected >= error_limit) return 0;
+    if (error_cycles.size() > 0 && tb_cycle < error_cycles[$] + error_spacing) return 0;
+    return rng.chance(percent);
+  endfunction
+
+  function logic [1:0] error_kind();
+    return rng.chance(50) ? 2'b10 : 2'b11;
+  endfunction
+
+  // A failed write leaves the line as it was, so its address is kept for
+  // the checks that must allow a lost update
+  function void note_error(longint unsigned addr, bit is_write);
+    errors_injected++;
+    error_cycles.push_back(tb_cycle);
+    if (is_write) write_error_lines[addr&~64'd63] = 1;
+    else read_error_addrs.push_back(addr);
+  endfunction
+
+  // Any error response given between two cycles
+  function bit error_between(longint unsigned first, longint unsigned last);
+    foreach (error_cycles[i]) if (error_cycles[i] >= first && error_cycles[i] <= last) return 1;
     return 0;
   endfunction
 
@@ -156,8 +213,11 @@ class cbg_dram_model;
         if (read_current != null) begin
           vif.rvalid = 1;
           vif.rid = read_current.id[5:0];
-          vif.rdata = peek_word(read_current.addr + 32 * read_current.beat);
-          vif.rresp = read_current.error ? 2'b10 : 2'b00;
+          // An error response carries junk, so a master that ignores RRESP
+          // uses wrong metadata and the image checks see it
+          vif.rdata = read_current.error ? {4{mix64(tb_cycle)}} :
+              peek_word(read_current.addr + 32 * read_current.beat);
+          vif.rresp = read_current.error ? read_current.resp : 2'b00;
           vif.rlast = read_current.beat == read_current.len;
         end
       end
@@ -169,7 +229,8 @@ class cbg_dram_model;
         if (index >= 0) begin
           vif.bvalid = 1;
           vif.bid = write_resp[index].id[5:0];
-          vif.bresp = write_resp[index].error ? 2'b10 : 2'b00;
+          vif.bresp = write_resp[index].error ? write_resp[index].resp : 2'b00;
+          resp_current = write_resp[index];
           write_resp.delete(index);
         end
       end
@@ -182,13 +243,19 @@ class cbg_dram_model;
     if (in_reset) return;
     read_hold = vif.rvalid && !vif.rready;
     resp_hold = vif.bvalid && !vif.bready;
+    if (vif.bvalid && vif.bready && resp_current != null) begin
+      acknowledge(resp_current);
+      resp_current = null;
+    end
     if (vif.arvalid && vif.arready) begin
       cbg_dram_burst burst = new();
       burst.id = vif.arid;
       burst.addr = vif.araddr;
       burst.len = vif.arlen;
       burst.due = tb_cycle + latency + rng.range(0, jitter);
-      burst.error = hits_error(burst.addr, burst.len);
+      burst.error = hits_error(burst.addr, burst.len) || draw_error(read_error_percent);
+      burst.resp = burst.error ? error_kind() : 2'b00;
+      if (burst.error) note_error(burst.addr, 0);
       check_burst("read", burst.addr, burst.len, vif.arsize, vif.arburst);
       reads.push_back(burst);
       line_reads++;
@@ -202,7 +269,9 @@ class cbg_dram_model;
       burst.id = vif.awid;
       burst.addr = vif.awaddr;
       burst.len = vif.awlen;
-      burst.error = hits_error(burst.addr, burst.len);
+      burst.error = hits_error(burst.addr, burst.len) || draw_error(write_error_percent);
+      burst.resp = burst.error ? error_kind() : 2'b00;
+      if (burst.error) note_error(burst.addr, 1);
       check_burst("write", burst.addr, burst.len, vif.awsize, vif.awburst);
       write_addr.push_back(burst);
     end
@@ -223,11 +292,34 @@ class cbg_dram_model;
         if (strobe != '1)
           $error("dram write at %h: strobes %h, expected all set", burst.addr, strobe);
         for (int i = 0; i < 32; i++) if (strobe[i]) word[i*8+:8] = data[i*8+:8];
+        hold_acked(burst.addr + 32 * beat);
+        burst.data.push_back(word);
         if (!burst.error) poke_word(burst.addr + 32 * beat, word);
       end
       burst.due = tb_cycle + latency / 2 + rng.range(0, jitter);
       write_resp.push_back(burst);
       line_writes++;
+    end
+  endfunction
+
+  function void hold_acked(longint unsigned addr);
+    longint unsigned index = addr >> 5;
+    if (!pending_writes.exists(index)) begin
+      pending_writes[index] = 0;
+      acked_value[index] = peek_word(addr);
+    end
+    pending_writes[index]++;
+  endfunction
+
+  function void acknowledge(cbg_dram_burst burst);
+    foreach (burst.data[beat]) begin
+      longint unsigned index = (burst.addr >> 5) + beat;
+      if (!pending_writes.exists(index)) continue;
+      if (!burst.error) acked_value[index] = burst.data[beat];
+      if (--pending_writes[index] == 0) begin
+        pending_writes.delete(index);
+        acked_value.delete(index);
+      end
     end
   endfunction
 

@@ -4,7 +4,9 @@ class cbg_fw_model;
   localparam int unsigned StatusIdle = 0;
   localparam int unsigned StatusCleanBusy = 1;
   localparam int unsigned MboxSqePending = 0;
-  localparam int unsigned MboxCplFull = 11;
+  localparam int unsigned MboxCplFull = 15;
+  localparam int unsigned CstsCfs = 1;
+  localparam logic [7:0] AdminAsyncEvent = 8'h0c;
 
   cbg_axil_master mgmt;
   virtual cbg_axil_if vif;
@@ -20,6 +22,16 @@ class cbg_fw_model;
   int unsigned events_seen[int unsigned];
   bit controller_enabled;
   logic [31:0] cc;
+
+  // Fatal status seen with each error event, and cleared again when asked
+  bit clear_cfs = 1;
+  int unsigned cfs_seen;
+  int unsigned cfs_missing;
+  longint unsigned first_event_cycle[int unsigned];
+
+  // Asynchronous Event Requests are held without a completion
+  int unsigned held_slots[$];
+  int unsigned released;
   int unsigned timeout = 200_000;
 
   function new(cbg_axil_master mgmt, cbg_tb_config cfg, cbg_dram_model dram, cbg_rng rng);
@@ -213,6 +225,7 @@ class cbg_fw_model;
   task disable_controller();
     set_fetch(1, 1);
     wait_idle();
+    release_held();
     set_fetch(0, 1);
     foreach (sq_base[qid]) write_sq(qid, 0, 1, 0, 0, 0);
     for (int qid = 0; qid <= 128; qid++) begin
@@ -232,14 +245,52 @@ class cbg_fw_model;
       if (!mgmt_irq_level()) continue;
       read(cbg_regs_pkg::CsrEvents, events);
       if (epoch != tb_epoch) return;
-      for (int i = 0; i < cbg_regs_pkg::EventBits; i++) if (events[i]) events_seen[i]++;
+      for (int i = 0; i < cbg_regs_pkg::EventBits; i++) begin
+        if (events[i]) begin
+          if (!first_event_cycle.exists(i)) first_event_cycle[i] = tb_cycle;
+          events_seen[i]++;
+        end
+      end
       write(cbg_regs_pkg::CsrEvents, events);
+      if (events[cbg_regs_pkg::EvtDramError] || events[cbg_regs_pkg::EvtCqeError] ||
+          events[cbg_regs_pkg::EvtFetchError]) begin
+        fatal_status();
+      end
       if (events[cbg_regs_pkg::EvtCcWritten]) begin
         read(cbg_regs_pkg::CsrCc, cc);
         if (cc[0] && !controller_enabled) enable_controller();
         if (!cc[0] && controller_enabled) disable_controller();
       end
       if (events[cbg_regs_pkg::EvtSqePending]) serve_admin();
+    end
+  endtask
+
+  // CSTS.CFS is set together with the event, so it must read as set here
+  task fatal_status();
+    logic [31:0] csts;
+    read(cbg_regs_pkg::CsrCsts, csts);
+    if (csts[CstsCfs]) cfs_seen++;
+    else cfs_missing++;
+    if (clear_cfs) write(cbg_regs_pkg::CsrCsts, {31'd0, controller_enabled});
+  endtask
+
+  task clear_fatal_status();
+    write(cbg_regs_pkg::CsrCsts, {31'd0, controller_enabled});
+  endtask
+
+  // Held admin commands leave through the mailbox without a CQE
+  task release_held();
+    logic [31:0] status;
+    while (held_slots.size() > 0) begin
+      write(cbg_regs_pkg::CsrCplSlot, held_slots.pop_front());
+      write(cbg_regs_pkg::CsrCplDw0, 0);
+      write(cbg_regs_pkg::CsrCplStatus, 0);
+      write(cbg_regs_pkg::CsrCplDiscard, 1);
+      do begin
+        read(cbg_regs_pkg::CsrMboxStatus, status);
+      end while (status[MboxCplFull]);
+      write(cbg_regs_pkg::CsrCplPush, 1);
+      released++;
     end
   endtask
 
@@ -263,6 +314,11 @@ class cbg_fw_model;
         entry[word*32+:32] = value;
       end
       write(cbg_regs_pkg::CsrSqePop, 1);
+      if (entry.opcode == AdminAsyncEvent) begin
+        held_slots.push_back(slot[9:0]);
+        admin_handled++;
+        continue;
+      end
       admin_command(entry, dw0, result);
       write(cbg_regs_pkg::CsrCplSlot, slot);
       write(cbg_regs_pkg::CsrCplDw0, dw0);

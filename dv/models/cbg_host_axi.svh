@@ -6,6 +6,8 @@ class cbg_axi_burst;
   int unsigned len;
   int unsigned beat;
   longint unsigned due;
+  longint unsigned issued;
+  longint unsigned done;
   bit error;
   cbg_pkg::line_t data[$];
   logic [63:0] strobe[$];
@@ -14,7 +16,7 @@ endclass
 virtual class cbg_write_listener;
   pure virtual function void visible(longint unsigned addr, cbg_pkg::line_t data,
                                      logic [63:0] strobe);
-  pure virtual function void interrupt(int unsigned vector);
+  pure virtual function void interrupt(int unsigned vector, longint unsigned made);
 endclass
 
 class cbg_host_axi;
@@ -52,6 +54,14 @@ class cbg_host_axi;
   int unsigned read_switches;
   int unsigned last_read_id = 'hffff;
 
+  // MSI-X request waiting for ready, and the cycle it was first offered
+  bit msix_waiting;
+  longint unsigned msix_made;
+
+  // Reads on the IDs of SQE fetches, in the order they were accepted
+  bit log_fetches;
+  cbg_axi_burst fetches[$];
+
   function new(virtual cbg_haxi_if vif, cbg_host_mem mem, cbg_rng rng);
     this.vif = vif;
     this.mem = mem;
@@ -69,6 +79,7 @@ class cbg_host_axi;
     resp_current = null;
     read_hold = 0;
     resp_hold = 0;
+    msix_waiting = 0;
     vif.msix_ready = 0;
     vif.arready = 0;
     vif.awready = 0;
@@ -174,17 +185,26 @@ class cbg_host_axi;
     if (in_reset) return;
     read_hold = vif.rvalid && !vif.rready;
     resp_hold = vif.bvalid && !vif.bready;
-    if (vif.msix_valid && vif.msix_ready && listener != null) listener.interrupt(vif.msix_vector);
+    if (vif.msix_valid === 1'b1 && !msix_waiting) begin
+      msix_waiting = 1;
+      msix_made = tb_cycle;
+    end
+    if (vif.msix_valid && vif.msix_ready) begin
+      msix_waiting = 0;
+      if (listener != null) listener.interrupt(vif.msix_vector, msix_made);
+    end
     if (vif.arvalid && vif.arready) begin
       cbg_axi_burst burst = new();
       burst.id = vif.arid;
       burst.addr = vif.araddr;
       burst.len = vif.arlen;
       burst.due = tb_cycle + rng.range(latency_min, latency_max);
+      burst.issued = tb_cycle;
       burst.error = hits_error(burst.addr, burst.len);
       if (burst.error) errors_injected++;
       check_burst("read", burst.addr, burst.len, vif.arsize, vif.arburst);
       reads.push_back(burst);
+      if (log_fetches && burst.id >= 128) fetches.push_back(burst);
     end
     if (vif.rvalid && vif.rready) begin
       if (last_read_id != 'hffff && last_read_id != read_current.id && read_current.beat != 0)
@@ -192,6 +212,7 @@ class cbg_host_axi;
       last_read_id = read_current.id;
       read_current.beat++;
       if (read_current.beat > read_current.len) begin
+        read_current.done = tb_cycle;
         foreach (reads[i]) begin
           if (reads[i] == read_current) begin
             reads.delete(i);

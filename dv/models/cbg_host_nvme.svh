@@ -24,6 +24,21 @@ class cbg_host_cq;
   bit enabled;
   longint unsigned written;
   longint unsigned consumed;
+
+  // Coalescing as written to the CQ table: count + 1 CQEs or time x 256 cycles
+  int unsigned coalesce_count;
+  int unsigned coalesce_time;
+
+  // Cycles at which CQEs became visible. `unsignalled` loses every CQE
+  // written before a request of the vector is taken. `arrivals` keeps the
+  // CQEs from the oldest one that may still be unsignalled in the CQ's own
+  // count and timer, and `starts` holds every index (counted from the first
+  // CQE ever) at which that count may begin. A request that was due on
+  // another CQ of the vector leaves both readings open.
+  longint unsigned unsignalled[$];
+  longint unsigned arrivals[$];
+  longint unsigned arrivals_base;
+  longint unsigned starts[$];
 endclass
 
 class cbg_host_nvme extends cbg_write_listener;
@@ -44,6 +59,15 @@ class cbg_host_nvme extends cbg_write_listener;
   int unsigned short_list_percent = 30;
   int unsigned doorbell_batch_percent = 0;
   int unsigned cq_doorbell_delay = 0;
+  int unsigned cq_poll_gap = 0;
+
+  // Cycles allowed from a due CQE to its MSI-X request. An early request
+  // fails only the tests that set strict_early, and is a warning elsewhere.
+  int unsigned irq_slack = 16;
+  bit strict_early;
+  int unsigned late_interrupts;
+  longint unsigned msix_port_busy;
+  int unsigned early_interrupts;
 
   // Interrupt accounting per vector
   longint unsigned visible_cqes[int unsigned];
@@ -104,6 +128,11 @@ class cbg_host_nvme extends cbg_write_listener;
     sqs[qid] = sq;
     submit_lock[qid] = new(1);
     if (!next_cid.exists(qid)) next_cid[qid] = rng.range(0, 65535);
+  endfunction
+
+  function void set_coalescing(int unsigned qid, int unsigned count, int unsigned time_units);
+    cqs[qid].coalesce_count = count;
+    cqs[qid].coalesce_time  = time_units;
   endfunction
 
   function void enable_queues(int unsigned sqid);
@@ -300,36 +329,185 @@ class cbg_host_nvme extends cbg_write_listener;
           end
           if (cq.written - cq.consumed >= cq.entries - 1) begin
             $error("host: CQ %0d overflow, %0d entries unconsumed", qid, cq.written - cq.consumed);
+            errors++;
+          end
+          begin
+            cbg_pkg::cqe_t entry = data[128*slot+:128];
+            bit expected_phase = (cq.written / cq.entries) % 2 == 0;
+            if (entry.phase !== expected_phase) begin
+              $error("host: CQ %0d entry %0d written with phase %0d, expected %0d", qid, index,
+                     entry.phase, expected_phase);
+              errors++;
+            end
           end
           cq.written++;
           if (cq.irq) begin
             visible_cqes[cq.vector]++;
             last_visible[cq.vector] = tb_cycle;
+            cq.unsignalled.push_back(tb_cycle);
+            cq.arrivals.push_back(tb_cycle);
+            if (cq.starts.size() == 0) cq.starts.push_back(cq.arrivals_base);
           end
         end
       end
     end
   endfunction
 
-  // A request may cover several CQEs, but never one that is not yet visible
-  virtual function void interrupt(int unsigned vector);
+  // A CQ whose count starts at CQE `start` is due for a request offered at
+  // `made` once count + 1 of its CQEs arrived before it, or once the first
+  // has waited (time - 1) x 256 cycles. A CQE seen at cycle k reaches the
+  // block at edge k + 1. With `surely` set, the time limit must have run out.
+  function bit cq_due(cbg_host_cq cq, longint unsigned start, longint unsigned made,
+                      bit surely = 0);
+    int unsigned arrived = 0;
+    longint unsigned limit;
+    longint unsigned first;
+    for (longint unsigned i = start - cq.arrivals_base; i < cq.arrivals.size(); i++) begin
+      if (cq.arrivals[i] < made) arrived++;
+    end
+    if (arrived == 0) return 0;
+    if (arrived >= cq.coalesce_count + 1) return 1;
+    if (cq.coalesce_time == 0) return 0;
+    first = cq.arrivals[start-cq.arrivals_base];
+    limit = 64'(cq.coalesce_time - (surely ? 0 : 1)) * 256;
+    return made - first + (surely ? 0 : 2) >= limit;
+  endfunction
+
+  // A request may cover several CQEs, but never one that is not yet visible,
+  // and it must be due on one of its vector's CQs
+  virtual function void interrupt(int unsigned vector, longint unsigned made);
     bit known = 0;
-    foreach (cqs[qid]) if (cqs[qid].irq && cqs[qid].vector == vector) known = 1;
-    if (!known) $error("host: MSI-X vector %0d has no interrupt-enabled CQ", vector);
+    bit due = 0;
+    int unsigned arrived = 0;
+    int unsigned fewest = 'hffff;
+    foreach (cqs[qid]) begin
+      cbg_host_cq cq = cqs[qid];
+      if (!cq.irq || cq.vector != vector) continue;
+      known = 1;
+      foreach (cq.starts[i]) if (cq_due(cq, cq.starts[i], made)) due = 1;
+      foreach (cq.unsignalled[i]) if (cq.unsignalled[i] < made) arrived++;
+      if (cq.coalesce_count < fewest) fewest = cq.coalesce_count;
+    end
+    if (!known) begin
+      $error("host: MSI-X vector %0d has no interrupt-enabled CQ", vector);
+      errors++;
+    end
+
+    // Counted over the whole vector too, in case the count is kept per vector
+    if (known && !due && arrived < fewest + 1) begin
+      string waiting = "";
+      foreach (cqs[qid]) begin
+        if (cqs[qid].irq && cqs[qid].vector == vector && cqs[qid].unsignalled.size() > 0) begin
+          waiting = {
+            waiting,
+            $sformatf(
+                " CQ %0d has %0d, the oldest seen at cycle %0d;",
+                qid,
+                cqs[qid].unsignalled.size(),
+                cqs[qid].unsignalled[0]
+            )
+          };
+        end
+      end
+      early_interrupts++;
+      if (strict_early) begin
+        $error(
+            "host: MSI-X on vector %0d offered at cycle %0d before any CQ reached its count or time:%s",
+            vector, made, waiting);
+        errors++;
+      end else begin
+        $warning(
+            "host: MSI-X on vector %0d offered at cycle %0d before any CQ reached its count or time:%s",
+            vector, made, waiting);
+      end
+    end
     interrupts[vector]++;
     last_interrupt[vector] = tb_cycle;
     if (!visible_cqes.exists(vector) || interrupts[vector] > visible_cqes[vector]) begin
       $error("host: MSI-X %0d on vector %0d with only %0d CQEs visible", interrupts[vector],
              vector, visible_cqes.exists(vector) ? visible_cqes[vector] : 0);
+      errors++;
+    end
+
+    // The request covers every CQE of the vector that arrived before it was
+    // taken. In the CQ's own count, a CQ that was surely due restarts after
+    // the CQEs that arrived before the request was offered, one that may have
+    // been due may restart or not, and any other CQ goes on counting.
+    foreach (cqs[qid]) begin
+      cbg_host_cq cq = cqs[qid];
+      longint unsigned next = cq.arrivals_base;
+      longint unsigned kept[$];
+      if (!cq.irq || cq.vector != vector) continue;
+      while (cq.unsignalled.size() > 0 && cq.unsignalled[0] < tb_cycle)
+      void'(cq.unsignalled.pop_front());
+      if (cq.starts.size() == 0) continue;
+      foreach (cq.arrivals[i]) if (cq.arrivals[i] + 1 < made) next = cq.arrivals_base + i + 1;
+      foreach (cq.starts[i]) begin
+        if (cq_due(cq, cq.starts[i], made, 1)) kept.push_back(next);
+        else if (cq_due(cq, cq.starts[i], made)) begin
+          kept.push_back(cq.starts[i]);
+          kept.push_back(next);
+        end else kept.push_back(cq.starts[i]);
+      end
+      kept.sort();
+      cq.starts = kept.unique();
+      while (cq.arrivals_base < cq.starts[0]) begin
+        void'(cq.arrivals.pop_front());
+        cq.arrivals_base++;
+      end
     end
   endfunction
 
-  function void check_interrupts_settled();
-    foreach (last_visible[vector]) begin
-      if (!last_interrupt.exists(vector) || last_interrupt[vector] < last_visible[vector]) begin
-        $error("host: CQE visible at cycle %0d on vector %0d was never signalled",
-               last_visible[vector], vector);
+  // Latest cycle for the request of the CQ's oldest unsignalled CQE
+  function longint unsigned irq_deadline(cbg_host_cq cq);
+    longint unsigned deadline = '1;
+    if (cq.unsignalled.size() > cq.coalesce_count) begin
+      deadline = cq.unsignalled[cq.coalesce_count] + irq_slack;
+    end
+    if (cq.coalesce_time != 0 && cq.unsignalled.size() > 0) begin
+      longint unsigned timed = cq.unsignalled[0] + 64'(cq.coalesce_time) * 256 + irq_slack;
+      if (timed < deadline) deadline = timed;
+    end
+    return deadline;
+  endfunction
+
+  // Run every cycle: a CQE left unsignalled past its deadline is an error,
+  // unless a request of its vector was already offered in time. While the
+  // port holds a request for want of ready, other vectors cannot be offered,
+  // so their deadlines stretch to the slack after the port frees up.
+  function void check_interrupt_deadlines();
+    if (axi != null && axi.msix_waiting) msix_port_busy = tb_cycle;
+    foreach (cqs[qid]) begin
+      cbg_host_cq cq = cqs[qid];
+      longint unsigned deadline;
+      if (!cq.irq || cq.unsignalled.size() == 0) continue;
+      deadline = irq_deadline(cq);
+      if (msix_port_busy + irq_slack > deadline) deadline = msix_port_busy + irq_slack;
+      if (tb_cycle <= deadline) continue;
+      if (axi != null && axi.msix_waiting && axi.vif.msix_vector == cq.vector &&
+          axi.msix_made <= deadline) begin
+        continue;
       end
+      $error(
+          "host: CQ %0d has %0d CQEs unsignalled since cycle %0d, due by cycle %0d (count %0d, time %0d)",
+          qid, cq.unsignalled.size(), cq.unsignalled[0], deadline, cq.coalesce_count,
+          cq.coalesce_time);
+      late_interrupts++;
+      errors++;
+      cq.unsignalled.delete();
+    end
+  endfunction
+
+  // At a quiescent point every CQE is signalled, except fewer than count + 1
+  // on a CQ without a time limit
+  function void check_interrupts_settled();
+    foreach (cqs[qid]) begin
+      cbg_host_cq cq = cqs[qid];
+      if (!cq.irq || cq.unsignalled.size() == 0) continue;
+      if (cq.coalesce_time == 0 && cq.unsignalled.size() <= cq.coalesce_count) continue;
+      $error("host: CQ %0d CQE visible at cycle %0d on vector %0d was never signalled", qid,
+             cq.unsignalled[0], cq.vector);
+      errors++;
     end
   endfunction
 
@@ -337,9 +515,21 @@ class cbg_host_nvme extends cbg_write_listener;
   task poll_cqs();
     int unsigned epoch = tb_epoch;
     int unsigned ids[$];
+    fork
+      forever begin
+        @(negedge bar.vif.clk);
+        if (epoch != tb_epoch) break;
+        #2;
+        check_interrupt_deadlines();
+      end
+    join_none
     forever begin
       @(negedge bar.vif.clk);
       if (epoch != tb_epoch) return;
+      if (cq_poll_gap != 0) begin
+        repeat (cq_poll_gap) @(negedge bar.vif.clk);
+        if (epoch != tb_epoch) return;
+      end
       ids.delete();
       foreach (cqs[qid]) ids.push_back(qid);
       foreach (ids[i]) begin

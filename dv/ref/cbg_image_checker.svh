@@ -9,6 +9,14 @@ class cbg_image_checker;
   // Off where a test lets chunks be stored unindexed (table full, verify
   // mismatch, dedup off)
   bit expect_indexed = 1;
+
+  // After a DRAM error response only the weaker rule holds: a count may be
+  // too high but never too low, no referenced block is free, and an L2P line
+  // whose write-back failed may hold any content of its history
+  bit after_dram_error;
+
+  // Counts preloaded above the references that the image holds
+  longint unsigned count_offset[longint unsigned];
   int unsigned errors;
   int unsigned checks;
 
@@ -58,6 +66,42 @@ class cbg_image_checker;
     return 1;
   endfunction
 
+  // The L2P entry in DRAM names the data of this write, or of a write to the
+  // same chunk that did not finish before it started
+  function bit durable(int unsigned ns, longint unsigned chunk, cbg_ref_write write, bit acked);
+    longint unsigned addr = cfg.ns[ns].l2p_base + 8 * chunk;
+    logic [63:0] entry = acked ? dram.peek_acked_qword(addr) : dram.peek_qword(addr);
+    content_t allowed[$];
+    store.not_before(ns, chunk, write, allowed);
+    foreach (allowed[i]) begin
+      if (allowed[i] == 0 && entry[41:40] != 2'd2) return 1;
+      if (allowed[i] != 0 && entry[41:40] == 2'd2 && entry[39:0] < cfg.blk_count && block_holds(
+              entry[39:0], allowed[i]
+          ))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // At a completion only acknowledged DRAM writes count
+  function void check_durable(int unsigned ns, longint unsigned chunk, cbg_ref_write write,
+                              string what, bit acked = 1);
+    longint unsigned addr = cfg.ns[ns].l2p_base + 8 * chunk;
+    logic [63:0] entry;
+    if (durable(ns, chunk, write, acked)) return;
+    entry = acked ? dram.peek_acked_qword(addr) : dram.peek_qword(addr);
+    fail($sformatf(
+         "%s: ns %0d chunk %0d L2P %h in DRAM does not name %s",
+         what,
+         ns + 1,
+         chunk,
+         entry,
+         content_name(
+             write.content
+         )
+         ));
+  endfunction
+
   // Reads the image and checks every invariant; settles the reference store
   // to what the image holds
   function void check();
@@ -71,6 +115,7 @@ class cbg_image_checker;
     longint unsigned content_block[string];
     string seen_digest[string];
     longint unsigned entry_block[string];
+    logic [255:0] entry_digest[string];
     longint unsigned position;
     longint unsigned buckets = longint'(1) << cfg.index_log2_buckets;
     int unsigned errors_before = errors;
@@ -83,7 +128,8 @@ class cbg_image_checker;
       longint unsigned block = dram.peek_qword(cfg.ring_base + 8 * position) & 40'hff_ffff_ffff;
       if (block >= cfg.blk_count)
         fail($sformatf("ring entry %0d holds block %0d past the end", position, block));
-      else if (in_ring.exists(block)) fail($sformatf("block %0d is in the free ring twice", block));
+      else if (in_ring.exists(block) && !after_dram_error)
+        fail($sformatf("block %0d is in the free ring twice", block));
       in_ring[block] = 1;
       position = (position + 1) % cfg.ring_entries;
     end
@@ -108,6 +154,11 @@ class cbg_image_checker;
         content_t actual;
         bit matched = 0;
         store.candidates(ns, chunk, tb_cycle, tb_cycle, options);
+        if (after_dram_error && dram.write_error_lines.exists(
+                (cfg.ns[ns].l2p_base + 8 * chunk) & ~64'd63
+            )) begin
+          store.history_contents(ns, chunk, options);
+        end
         case (entry[41:40])
           2'd0, 2'd1: begin
             if (entry[41:40] == 2'd1) zeros++;
@@ -137,7 +188,7 @@ class cbg_image_checker;
                 actual  = options[i];
               end
             end
-            if (matched && cfg.ns[ns].dedup && expect_indexed) begin
+            if (matched && cfg.ns[ns].dedup && expect_indexed && !after_dram_error) begin
               string name = $sformatf("%0d/%h", cfg.ns[ns].domain, actual);
               if (content_block.exists(name) && content_block[name] != block) begin
                 fail($sformatf(
@@ -167,7 +218,21 @@ class cbg_image_checker;
 
     // Counts and the free partition
     for (longint unsigned block = 0; block < cfg.blk_count; block++) begin
-      int unsigned expected = refs.exists(block) ? refs[block] : 0;
+      longint unsigned expected = refs.exists(block) ? refs[block] : 0;
+      if (count_offset.exists(block)) expected += count_offset[block];
+      if (after_dram_error) begin
+        if (counts[block] < expected) begin
+          fail($sformatf(
+               "block %0d count %0d is below the %0d L2P entries naming it",
+               block,
+               counts[block],
+               expected
+               ));
+        end
+        if (expected != 0 && in_ring.exists(block))
+          fail($sformatf("block %0d is referenced and in the free ring", block));
+        continue;
+      end
       if (counts[block] != expected) begin
         fail($sformatf(
              "block %0d count %0d, %0d L2P entries name it", block, counts[block], expected));
@@ -178,8 +243,12 @@ class cbg_image_checker;
         fail($sformatf("block %0d is used and in the free ring", block));
     end
 
-    // Index buckets and overflow store
-    for (longint unsigned slot = 0; slot < buckets * 4 + cfg.overflow_entries; slot++) begin
+    // Index buckets and overflow store, not trusted after a DRAM error
+    for (
+        longint unsigned slot = 0;
+        slot < (after_dram_error ? 0 : buckets * 4 + cfg.overflow_entries);
+        slot++
+    ) begin
       bit overflow = slot >= buckets * 4;
       longint unsigned addr = overflow ? cfg.overflow_base() + 64 * (slot - buckets * 4) :
           cfg.index_base + 64 * slot;
@@ -210,7 +279,8 @@ class cbg_image_checker;
         fail($sformatf("%s names block %0d past the end", where, block));
         continue;
       end
-      entry_block[where] = block;
+      entry_block[where]  = block;
+      entry_digest[where] = digest;
       if (counts[block] == 0) fail($sformatf("%s names free block %0d", where, block));
       if (block_domain[block] != domain) begin
         fail($sformatf(
@@ -241,7 +311,7 @@ class cbg_image_checker;
     // Every live block's location leads back to it
     for (longint unsigned block = 0; block < cfg.blk_count; block++) begin
       string where;
-      if (counts[block] == 0) continue;
+      if (counts[block] == 0 || after_dram_error) continue;
       if (!flash.written.exists(block))
         fail($sformatf("block %0d is used but was never written", block));
       case (loc_kind[block])
@@ -250,8 +320,17 @@ class cbg_image_checker;
         2'd2: where = $sformatf("overflow %0d", loc_slot[block]);
         default: fail($sformatf("block %0d location kind 3", block));
       endcase
+      // A block whose entry was replaced or deleted (count saturated or
+      // dying) may keep its old location while the slot is empty or holds
+      // its own digest
       if (where != "" && (!entry_block.exists(where) || entry_block[where] != block)) begin
-        fail($sformatf("block %0d points to %s, which does not name it", block, where));
+        if (entry_block.exists(
+                where
+            ) && entry_digest[where] != digest_of_block(
+                block_domain[block], block
+            )) begin
+          fail($sformatf("block %0d points to %s, which does not name it", block, where));
+        end
       end
     end
 

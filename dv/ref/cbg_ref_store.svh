@@ -8,6 +8,8 @@ class cbg_ref_write;
   // Set when the command failed and this chunk may or may not have taken effect
   bit maybe;
   int unsigned serial;
+  // Listed once among the writes a FUA or Flush completion made durable
+  bit durable;
 endclass
 
 class cbg_ref_store;
@@ -95,6 +97,28 @@ class cbg_ref_store;
       end
     end
     if (!any_sure) add_unique(result, settled.exists(k) ? settled[k] : content_t'(0));
+  endfunction
+
+  // Every content the chunk held since the last quiescent point
+  function void history_contents(int unsigned ns, longint unsigned chunk, ref content_t result[$]);
+    longint unsigned k = key(ns, chunk);
+    add_unique(result, settled.exists(k) ? settled[k] : content_t'(0));
+    if (history.exists(k)) foreach (history[k][i]) add_unique(result, history[k][i].content);
+  endfunction
+
+  // A write and every write of the same chunk that had not completed when
+  // it was submitted
+  function void not_before(int unsigned ns, longint unsigned chunk, cbg_ref_write write,
+                           ref content_t result[$]);
+    longint unsigned k = key(ns, chunk);
+    result.delete();
+    result.push_back(write.content);
+    if (history.exists(k)) begin
+      foreach (history[k][i]) begin
+        cbg_ref_write other = history[k][i];
+        if (!other.done || other.complete >= write.submit) add_unique(result, other.content);
+      end
+    end
   endfunction
 
   function void add_unique(ref content_t list[$], input content_t content);

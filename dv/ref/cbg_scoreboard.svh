@@ -1,10 +1,22 @@
 // Command-level predictions: status of every CQE and data of every read
 
+typedef class cbg_image_checker;
+
+class cbg_durable_write;
+  int unsigned ns;
+  longint unsigned chunk;
+  cbg_ref_write write;
+  string what;
+endclass
+
 class cbg_scoreboard;
+  localparam cbg_pkg::status_t StsNamespaceNotReady = {3'd0, 8'h82};
   cbg_tb_config cfg;
   cbg_ref_store store;
   cbg_host_nvme host;
   cbg_flash_model flash;
+  cbg_dram_model dram;
+  cbg_image_checker image;
 
   cbg_host_cmd open_cmds[int unsigned];
   cbg_ref_write open_writes[int unsigned][$];
@@ -12,6 +24,19 @@ class cbg_scoreboard;
 
   // Set by tests that send invalid commands on purpose
   bit invalid_allowed;
+
+  // Status a test gives for a command whose fault the scoreboard cannot see
+  cbg_pkg::status_t forced[int unsigned];
+
+  // Chunks that a Dataset Management or Write Zeroes command makes zero
+  longint unsigned zeroed[int unsigned][$];
+
+  // Durability: every FUA write, and every write completed before a Flush,
+  // has its L2P entry in DRAM at that completion
+  bit check_durability;
+  cbg_durable_write durable_writes[$];
+  int unsigned fua_completed;
+  int unsigned flush_completed;
   int unsigned submitted_count;
   int unsigned completed_count;
   int unsigned reads_checked;
@@ -42,6 +67,7 @@ class cbg_scoreboard;
     if (cmd.nsid == 0 || cmd.nsid > 32 || !cfg.ns[cmd.nsid-1].enabled)
       return cbg_pkg::StsInvalidNamespace;
     ns = cfg.ns[cmd.nsid-1];
+    if (ns.slot_floor == 0 && ns.slot_cap == 0) return StsNamespaceNotReady;
     if (cmd.opcode inside {cbg_pkg::OpcWrite, cbg_pkg::OpcRead, cbg_pkg::OpcWriteZeroes}) begin
       if (cmd.slba + cmd.nlb + 1 > ns.size_lbas) return cbg_pkg::StsLbaOutOfRange;
     end
@@ -67,7 +93,7 @@ class cbg_scoreboard;
     submitted_count++;
     open_cmds[cmd.serial] = cmd;
     if (cmd.admin) return;
-    own = check_status(cmd);
+    own = forced.exists(cmd.serial) ? forced[cmd.serial] : check_status(cmd);
     cmd.expected.delete();
     cmd.expected.push_back(own);
     if (own != cbg_pkg::StsSuccess) begin
@@ -86,6 +112,12 @@ class cbg_scoreboard;
       foreach (cmd.content[i]) begin
         open_writes[cmd.serial].push_back(
             store.write_submitted(cmd.nsid - 1, first_chunk(cmd) + i, cmd.content[i], cmd.serial));
+      end
+    end
+    if (zeroed.exists(cmd.serial)) begin
+      foreach (zeroed[cmd.serial][i]) begin
+        open_writes[cmd.serial].push_back(store.write_submitted(
+                                          cmd.nsid - 1, zeroed[cmd.serial][i], '0, cmd.serial));
       end
     end
     if (cmd.is_read() && flash != null && flash.media_error_percent > 0) begin
@@ -146,12 +178,23 @@ class cbg_scoreboard;
     if (!status_seen.exists(cmd.status)) status_seen[cmd.status] = 0;
     status_seen[cmd.status]++;
     foreach (cmd.expected[i]) if (cmd.expected[i] == cmd.status) allowed = 1;
+
+    // Internal Error only for a command in flight while DRAM answered with
+    // an error, and only if it passed its own checks
+    if (cmd.status == cbg_pkg::StsInternalError && cmd.expected[0] != StsNamespaceNotReady &&
+        dram != null && dram.error_between(
+            cmd.submit_cycle, cmd.complete_cycle
+        ) && !(cmd.expected.size() == 1 && cmd.expected[0] inside {
+               cbg_pkg::StsInvalidOpcode, cbg_pkg::StsInvalidField, cbg_pkg::StsInvalidNamespace,
+                   cbg_pkg::StsLbaOutOfRange, cbg_pkg::StsInvalidPrpOffset})) begin
+      allowed = 1;
+    end
     if (!allowed) begin
       fail($sformatf("%s: status %03h, expected %03h", cmd.describe(), cmd.status, cmd.expected[0]
            ));
     end
 
-    if (cmd.is_write() && open_writes.exists(cmd.serial)) begin
+    if (open_writes.exists(cmd.serial)) begin
       bit found = 0;
       cbg_ref_write records[$] = open_writes[cmd.serial];
       foreach (records[i]) begin
@@ -197,7 +240,50 @@ class cbg_scoreboard;
         end
       end
     end
+    if (check_durability && cmd.status == cbg_pkg::StsSuccess) check_durable(cmd);
     store.prune(oldest_open_read());
+  endfunction
+
+  // FUA write: its own chunks. Flush: every write completed before it was
+  // submitted, in every namespace.
+  function void check_durable(cbg_host_cmd cmd);
+    if (cmd.is_write() && cmd.fua) begin
+      fua_completed++;
+      for (int i = 0; i < cmd.content.size(); i++) begin
+        longint unsigned chunk = first_chunk(cmd) + i;
+        cbg_ref_write records[$] = store.history[store.key(cmd.nsid-1, chunk)];
+        foreach (records[j]) begin
+          if (records[j].serial == cmd.serial) begin
+            add_durable(cmd.nsid - 1, chunk, records[j], $sformatf("FUA %s", cmd.describe()));
+          end
+        end
+      end
+    end
+    if (cmd.opcode == cbg_pkg::OpcFlush) begin
+      flush_completed++;
+      foreach (store.history[k]) begin
+        cbg_ref_write records[$] = store.history[k];
+        foreach (records[j]) begin
+          if (records[j].done && !records[j].maybe && records[j].complete < cmd.submit_cycle &&
+              !records[j].durable) begin
+            add_durable(int'(k >> 48), k & 48'hffff_ffff_ffff, records[j], $sformatf(
+                        "Flush %s", cmd.describe()));
+          end
+        end
+      end
+    end
+  endfunction
+
+  function void add_durable(int unsigned ns, longint unsigned chunk, cbg_ref_write write,
+                            string what);
+    cbg_durable_write entry = new();
+    entry.ns = ns;
+    entry.chunk = chunk;
+    entry.write = write;
+    entry.what = what;
+    durable_writes.push_back(entry);
+    write.durable = 1;
+    image.check_durable(ns, chunk, write, what);
   endfunction
 
   function longint unsigned oldest_open_read();

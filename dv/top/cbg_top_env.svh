@@ -22,6 +22,9 @@ class cbg_top_env;
   int unsigned next_value = 1;
   int unsigned quiesce_timeout = 400_000;
 
+  // Share of random writes sent with FUA
+  int unsigned fua_percent = 0;
+
   function new(virtual cbg_reset_if reset_vif, virtual cbg_haxi_if host_vif,
                virtual cbg_axil_if bar_vif, virtual cbg_axil_if mgmt_vif,
                virtual cbg_daxi_if #(.IdW(6)) dram_vif, virtual cbg_flash_if flash_vif,
@@ -46,6 +49,8 @@ class cbg_top_env;
     sb.flash = flash;
     host.sb = sb;
     image = new(cfg, dram, flash, store);
+    sb.dram = dram;
+    sb.image = image;
 
     // Default namespaces: 1 and 2 in domain 0, 3 in domain 1
     for (int ns = 0; ns < 3; ns++) begin
@@ -242,6 +247,35 @@ class cbg_top_env;
     return cmd;
   endfunction
 
+  // Deallocate of LBA ranges; the whole chunks inside them become unmapped
+  function cbg_host_cmd make_dsm(int unsigned sqid, int unsigned nsid, longint unsigned slbas[$],
+                                 int unsigned lengths[$]);
+    cbg_host_cmd cmd = new();
+    longint unsigned page = mem.alloc_page();
+    int unsigned per_chunk = cfg.ns[nsid-1].lba_4k ? 1 : 8;
+    longint unsigned chunks[$];
+    foreach (slbas[i]) begin
+      mem.write_dword(page + 16 * i, 0);
+      mem.write_dword(page + 16 * i + 4, lengths[i]);
+      mem.write_qword(page + 16 * i + 8, slbas[i]);
+      for (
+          longint unsigned chunk = (slbas[i] + per_chunk - 1) / per_chunk;
+          chunk < (slbas[i] + lengths[i]) / per_chunk;
+          chunk++
+      ) begin
+        chunks.push_back(chunk);
+      end
+    end
+    sb.zeroed[cmd.serial] = chunks;
+    cmd.sqid   = sqid;
+    cmd.opcode = cbg_pkg::OpcDsm;
+    cmd.nsid   = nsid;
+    cmd.prp1   = page;
+    cmd.cdw10  = slbas.size() - 1;
+    cmd.cdw11  = 32'h4;
+    return cmd;
+  endfunction
+
   task write_chunks(int unsigned sqid, int unsigned nsid, longint unsigned slba,
                     content_t contents[$]);
     cbg_host_cmd cmd = make_write(sqid, nsid, slba, contents);
@@ -260,6 +294,10 @@ class cbg_top_env;
       @(negedge host_vif.clk);
       if (++waited % 1024 == 0) host.ring_all();
       if (waited > quiesce_timeout) begin
+        foreach (host.outstanding[qid, cid]) begin
+          $display("env: open %s since cycle %0d", host.outstanding[qid][cid].describe(),
+                   host.outstanding[qid][cid].submit_cycle);
+        end
         $fatal(1, "env: %0d commands still open after %0d cycles", host.pending(), waited);
       end
     end
@@ -328,6 +366,7 @@ class cbg_top_env;
           else contents.push_back(content_of(1000 + fresh_value()));
         end
         cmd = make_write(qid, nsid, slba, contents);
+        if (fua_percent != 0) cmd.fua = local_rng.chance(fua_percent);
       end else begin
         cmd = make_read(qid, nsid, slba, chunks);
       end

@@ -345,6 +345,7 @@ class cbg_top_tests;
   // A FUA write's L2P entry is in DRAM at its completion, without a clean
   task write_fua();
     content_t contents[$];
+    env.sb.check_durability = 1;
     env.bring_up(1);
     for (int i = 0; i < 16; i++) begin
       cbg_host_cmd cmd;
@@ -355,6 +356,7 @@ class cbg_top_tests;
     end
     env.wait_all_done();
     check_durable(1, 0, contents);
+    expect_equal("FUA writes checked at their completion", env.sb.fua_completed, 16);
     env.quiesce_and_check();
     read_back(1, 0, 16);
     env.quiesce_and_check();
@@ -364,6 +366,7 @@ class cbg_top_tests;
   // Flush completes
   task flush_durable();
     content_t contents[$];
+    env.sb.check_durability = 1;
     env.bring_up(1);
     for (int i = 0; i < 16; i++) contents.push_back(unique_content());
     for (int i = 0; i < 16; i += 4) env.write_chunks(1, 1, 32 + i, contents[i:i+3]);
@@ -371,6 +374,7 @@ class cbg_top_tests;
     env.host.submit(env.make_flush(1, 1));
     env.wait_all_done();
     check_durable(1, 32, contents);
+    expect_equal("writes checked at the Flush completion", env.sb.durable_writes.size(), 16);
     env.quiesce_and_check();
   endtask
 
@@ -504,7 +508,7 @@ class cbg_top_tests;
     env.quiesce_and_check();
   endtask
 
-`include "cbg_top_perf.svh"
-`include "cbg_top_error_tests.svh"
-`include "cbg_top_qos_tests.svh"
+  `include "cbg_top_perf.svh"
+  `include "cbg_top_error_tests.svh"
+  `include "cbg_top_qos_tests.svh"
 endclass
