@@ -251,8 +251,10 @@ Domains
      - Cache ways the domain may allocate in, 0 for all. Masks may overlap.
    * - mshr_cap
      - Most cache misses of the domain outstanding at once, 0 for no limit.
-   * - ct_seed_unique, ct_seed_dup
-     - Starting values of the constant-time running means, in cycles.
+   * - ct_seed_unique, ct_seed_dup, ct_seed_waited
+     - Starting values, in cycles, of the constant-time running means of
+       unique chunks, duplicates and duplicates that waited. Writing a seed
+       restarts its mean from it.
 
 Queues
 ~~~~~~
@@ -286,13 +288,25 @@ restart an SQ by rewriting word 3.
      - [0] enabled, [1] interrupts enabled, [15:8] coalescing count,
        [23:16] coalescing time
 
-An interrupt is requested for a CQ when ``count + 1`` CQEs have been written
-since its last interrupt, or when the time limit runs out, whichever comes
-first. The time limit runs out between ``(time - 1) x 256`` and
-``time x 256`` cycles, plus a few cycles, after the write response of the first
-CQE not yet signalled. A time of 0 disables the time limit. A CQE whose write
-response arrives in the cycle the request is made counts toward the next
-interrupt.
+Interrupts are coalesced per MSI-X vector, over every CQ with interrupts
+enabled that signals on it. A CQ with interrupts disabled posts its CQEs as
+usual and they do not count toward its vector. The CQEs written on a vector
+since its last request form one group, and the vector is requested when the
+group holds ``count + 1`` CQEs or when the time limit runs out, whichever
+comes first. The time limit runs out between ``(time - 1) x 256`` and
+``time x 256`` cycles, plus a few cycles, after the write response of the
+group's first CQE. A time of 0 disables the time limit.
+
+When CQs with different settings share a vector, the group uses the smallest
+count and the shortest nonzero time among the CQs of the CQEs in it. For
+example, with CQ 1 at count 7 and no time limit and CQ 2 at count 1 and time
+2, two CQEs of CQ 1 make no request, but one more of CQ 2 does, and a CQE of
+CQ 2 starts a time limit of 2 for the whole group.
+
+A CQE whose write response arrives in the cycle the request is taken, or the
+cycle before, counts toward the next group. Writing word 3 of a CQ requests
+at once any group that its CQEs started, so firmware changes a CQ's vector or
+settings only while the CQ is disabled and then loses no interrupt.
 
 Global settings
 ~~~~~~~~~~~~~~~
@@ -523,6 +537,16 @@ Queues and resources
   written.
 - A namespace whose floor of slots, tags or buffers is unused never waits
   behind another namespace for them.
+- A command of a namespace whose slot floor and shared cap are both 0, or of
+  an unknown namespace, takes a slot of the shared pool outside every
+  namespace cap and completes at once with its error status. In the first
+  case that is Namespace Not Ready, unless the opcode or namespace check has
+  already failed, and it ranks ahead of the field, range and MDTS checks. The
+  slot is freed when the CQE has been written.
+  While the shared pool is full the SQ waits, as for any SQE that finds no
+  slot, until a shared slot is freed. The admin reserve is not used for it.
+- An error response on any beat of an SQE fetch drops every SQE of that
+  burst, including those of beats before the error.
 
 Errors
 ------
@@ -597,17 +621,62 @@ L2P entry may still be a dirty line in the metadata cache.
 Constant-time completion
 ------------------------
 
-In a namespace with const_time set, the span of each chunk from its digest to
-its commit is measured. Per domain the block keeps running means of that span
-for three classes: unique chunks, duplicates that found their block at once,
-and duplicates that waited for another task's index update on the same
-content. The means are exponential with weight 1/64 and start from firmware's
-seeds when the mode is enabled. Each chunk's result is held, before it counts
-toward its command's completion, by the difference between the slowest class's
-mean and its own class's mean. All-zero chunks are not held. The target is that
-the mean latencies of duplicate and unique writes differ by under 2%, and that
-a duplicate which waited does not pull the hold of plain duplicates toward
-zero.
+A write to a namespace with const_time set completes no sooner for being a
+duplicate. Unique and duplicate chunks take the same steps up to their
+digest, so the block measures each chunk's span from its digest to its commit
+and holds the chunk's result by the difference between the slowest class and
+its own. Per domain it keeps a running mean of that span for each of three
+classes:
+
+- unique chunks, which were written to a new block,
+- duplicates that found their block at once,
+- duplicates that waited for another task's index update on the same content.
+
+Waiting duplicates have a mean of their own, so that a burst of identical
+chunks does not pull the hold of plain duplicates toward zero.
+
+Each mean is exponential with weight 1/64 and is kept to 1/64 of a cycle. A
+chunk of span ``s`` moves its class's mean ``m`` (held as ``M = 64 m``) to
+``M - floor(M / 64) + s``. The mean in cycles is ``floor(M / 64)``. Writing a
+seed register sets ``M`` to 64 times the seed, and firmware writes the three
+seeds of a domain before it enables the mode on a namespace of the domain.
+After reset every mean is 0, so nothing is held until seeds or spans raise
+one class above another.
+
+A chunk is measured and may be held when its command was dispatched with
+const_time set, the chunk has one of the three classes and it succeeded.
+All-zero chunks, reads, deallocates, flushes, chunks of a namespace with dedup
+off and failed chunks have no class. They are neither measured nor held.
+
+The hold of a class is the slowest of the three means of its domain minus the
+class's own mean, so the slowest class is never held. A chunk whose class has
+a nonzero hold when its result arrives is held until the time since its
+arrival reaches the hold of its class. The hold is read while the chunk
+waits, so a change of the means during the wait changes it. For example, with
+means of 320 cycles for unique chunks, 100 for duplicates and 500 for waiting
+duplicates, a unique chunk is held about 180 cycles and a plain duplicate
+about 400, and all three classes then complete about 500 cycles after their
+digests on average.
+
+A held result keeps its command slot, and the command completes when its last
+chunk is released. Held results wait in one queue per domain and class, in
+arrival order. All results of a queue share one hold at any moment, so a
+result never waits for a result of another domain or class, and the results
+of other commands, domains and CQs pass while it is held. The results that
+come due in one cycle leave one per cycle, and a queue releases at most one
+result every three cycles. The held results of all queues share one store of
+as many entries as there are task tags. When it is full, a result that has to
+be held waits at the input, and results behind it wait too.
+
+The mode is sampled per command at dispatch. A namespace may switch it on or
+off with writes in flight, and each command keeps the mode it was dispatched
+with, so a command dispatched before the switch is measured and held as before
+and one dispatched after it as after. A domain's means are shared by all its
+namespaces and keep their values when the mode is turned off.
+
+The statistics count every released chunk (chunk_held) and add up the cycles
+each was held (held_cycles), so the mean hold over all domains is one divided
+by the other.
 
 Firmware procedures
 -------------------
@@ -650,7 +719,5 @@ Not yet built
 The following behaviour is specified above but not yet implemented. Each item
 is also in the known-issues list of the README.
 
-- Constant-time hold per domain, with duplicates that waited for a digest
-  owner kept as a class of their own.
 - Durability of the L2P update for FUA writes and Flush (the L2P line must be
   written back to DRAM before the completion).

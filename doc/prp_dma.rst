@@ -6,12 +6,13 @@ tasks for cbg_inflight. Later it moves each task's data between host memory and 
 task's chunk buffer when the sequencer asks for it. Firmware's admin data moves use the
 same engines.
 
-The unit is split into four blocks:
+The unit is split into five blocks:
 
 =====================  ================================================================
 Module                 Job
 =====================  ================================================================
-cbg_prp_split          per-namespace command queues, task creation, DSM range lists
+cbg_prp_split          per-namespace command queues, task creation
+cbg_prp_ranges         DSM range list check and single-range reads
 cbg_prp_resolve        task records, PRP list reads, page pieces of a DMA request
 cbg_prp_host_read      host reads into buffer lines, up to 64 tasks in flight
 cbg_prp_host_write     buffer lines (or zeros) out to the host, write responses
@@ -47,9 +48,42 @@ DSM without it         none (task_count 0)
 cmd_split is offered once the command's last task has left the task FIFO, so it never
 overtakes a task_new. A PRP1 that is not dword aligned, a PRP2 with an offset when it is
 the second data page, or a PRP list pointer that is not qword aligned ends the command
-with Invalid PRP Offset and no tasks. For a DSM the range list is read one beat at a
-time, and ranges of zero length are skipped. An AXI error on a range list read ends the
-DSM with Data Transfer Error and the tasks created so far.
+with Invalid PRP Offset and no tasks.
+
+Dataset Management
+------------------
+
+A DSM with the deallocate attribute is handled in two passes, both in cbg_prp_ranges
+and both apart from task creation.
+
+The check pass starts once the DSM is at the head of its namespace queue. The splitter
+reads the command from the queue RAM in a cycle without a pick and hands PRP1, PRP2,
+the range count and the namespace's ``size_lbas`` to the checker. The checker reads the
+whole list in one burst, or two when it runs from the PRP1 page into the PRP2 page, and
+looks at the four ranges that end in each beat (a range at a dword offset can straddle
+two beats, so the previous beat is kept). Each range's start plus length is compared
+with the size in a three-stage pipeline, one beat per cycle. The result is LBA Out of
+Range if any range ends past the namespace, Data Transfer Error if any beat had an error
+response, and success otherwise. One list is checked at a time.
+
+Until its check has passed, the DSM's namespace is not eligible in the splitter's round
+robin, so the other namespaces go on. A failed check ends the DSM with that status and no
+task, so the command has no effect. A range that ends exactly at the namespace end
+passes.
+
+The creation pass then runs in the namespace's own turns. Range i sits at byte
+``offset(PRP1) + 16i`` of the list. The fetcher reads it with one single-beat read, a
+two-beat burst when it straddles two beats of a page, or two reads when it straddles
+the end of the PRP1 page, and puts it into the namespace's range slot. When the splitter
+needs a range that is not in the slot, it parks the DSM with its progress, just as it
+parks a command that runs out of tags, and the namespace becomes eligible again when the
+range arrives. The next range is asked for as soon as the current one is used up. Ranges
+of zero length create no task. An error response on a range read at this point ends the
+DSM with Data Transfer Error after the tasks created so far.
+
+Reading one range per host round trip is slow for a long list (a list of 256 ranges
+takes 256 round trips), but it costs no storage beyond one slot per namespace and never
+holds up another namespace.
 
 Data movement
 -------------
@@ -72,7 +106,8 @@ AXI read IDs       Use
 0 to 63            task data, both pieces of a task on one ID
 64 to 71           first-page list entries
 72                 chain walker
-127                DSM range list
+126                DSM list check
+127                DSM single ranges
 =================  ============================================================
 
 The read engine lands beats in buffer lines. A line is built from the tail of the
@@ -95,7 +130,8 @@ Reset
 -----
 
 All control state is reset. The readies of dma_req, admin_dma, host R and host B stay
-low, and those inputs are ignored, until the first cycle after rst_n rises. dma_idle is
+low, and those inputs are ignored, until the first cycle after rst_n rises (the common
+``cbg_port_open`` block). dma_idle is
 low in reset and rises once nothing is queued or in flight.
 
 Verification
@@ -115,6 +151,13 @@ prp_shapes      every PRP shape (one page, two pages, list, chained list, list o
 zero_dealloc    Write Zeroes, Flush, DSM with and without deallocate, DmaZeroHost
 errors          PRP1 offset, list entries with offsets, AXI errors on data, list and
                 range list reads
+list_error      AXI errors on first-page and chained PRP lists among good reads and
+                writes of four namespaces, checked task by task, no hang
+dsm_check       a range past the end (no task, LBA Out of Range), a range ending
+                exactly at the end, list read errors on either page (no task), and
+                a list whose reads take 3,000 cycles beside writes of other
+                namespaces, which must split within 2,500 cycles both while the
+                list is checked and while its tasks are created
 ns_round_robin  namespace 0 goes on while namespace 1 has no buffers
 throughput      48 writes of 32 KiB with a fixed host latency and no back-pressure
 admin           admin moves both ways with random offsets and lengths
@@ -125,7 +168,8 @@ reset           three resets in mid-traffic, each followed by an admin move offe
 ==============  =======================================================================
 
 Every test also checks buffer ownership (no buffer handed out while held, with random
-BufHold and BufRelease) and that dma_idle is high at the end. The throughput test
+BufHold and BufRelease) and that dma_idle is high at the end. Every line of
+``tests.txt`` (20 runs) passes in Verilator and in the simulator. The throughput test
 measures 63.1 bytes per cycle over 1.5 MiB of host reads (24,576 lines in 24,912
 cycles) and fails below 60. It also reports the host write stream of 48 reads of the
 same size, which reached 60.2 bytes per cycle because the write engine pauses for a few

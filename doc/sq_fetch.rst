@@ -136,6 +136,13 @@ different bursts arrive interleaved. Every beat has a credit in the 32-entry
 beat FIFO, so ``host_r_ready`` is always high and we never hold the shared
 read channel.
 
+A beat leaves the beat FIFO only once the last beat of its burst has
+arrived. The error responses of the whole burst are then known before its
+first SQE is parsed, which is what lets us drop a burst whole (see `Counts and
+events`_). Beats of other bursts queue behind it meanwhile, which costs at
+most the spread of one burst's beats, because the credits leave room for
+every beat that has been asked for.
+
 If the burst length comes out as zero, or no fetch tag is free, the grant is
 cancelled and the queue becomes eligible again. A zero caused by CQ room parks the queue until that
 CQ sees an event (see below).
@@ -151,10 +158,12 @@ Order  Check                                                Status on failure
 =====  ===================================================  ====================
 1      opcode is Flush, Write, Read, Write Zeroes or DSM    Invalid Opcode
 2      nsid in 1 to 32 and the namespace enabled            Invalid Namespace
-3      PSDT = 0 and FUSE = 0                                Invalid Field
-4      Read, Write, Write Zeroes: slba + nlb + 1 <=         LBA Out of Range
+3      ``slot_floor`` or ``slot_cap`` of the namespace      Namespace Not Ready
+       is not 0                                             (0/82h)
+4      PSDT = 0 and FUSE = 0                                Invalid Field
+5      Read, Write, Write Zeroes: slba + nlb + 1 <=         LBA Out of Range
        size_lbas
-5      Read, Write: (nlb + 1) x LBA size <=                 Invalid Field
+6      Read, Write: (nlb + 1) x LBA size <=                 Invalid Field
        4096 << mdts_log2 (no limit when mdts_log2 = 0)
 =====  ===================================================  ====================
 
@@ -170,17 +179,18 @@ There are 1,024 slots. A slot number comes from a counter of never-used slots
 after reset and from the free list after that. The number is only a name,
 and what limits a namespace is the pool its slot is charged to.
 
-======================  ======================================================
-SQE                     Slot charged to, in order of preference
-======================  ======================================================
-I/O, known namespace    its floor (``slot_floor``), else the shared pool
-                        while the namespace holds fewer than ``slot_cap``
-                        shared slots
-I/O, unknown namespace  the shared pool, with no cap (these only carry an
-                        error status)
-admin                   the admin reserve (``admin_reserve``), else the shared
-                        pool with no cap
-======================  ======================================================
+==========================  ==================================================
+SQE                         Slot charged to, in order of preference
+==========================  ==================================================
+I/O, usable namespace       its floor (``slot_floor``), else the shared pool
+                            while the namespace holds fewer than ``slot_cap``
+                            shared slots
+I/O, no usable namespace    the shared pool, with no cap. This covers an
+                            unknown namespace and one whose floor and cap are
+                            both 0, and such SQEs only carry an error status.
+admin                       the admin reserve (``admin_reserve``), else the
+                            shared pool with no cap
+==========================  ==================================================
 
 The shared pool holds ``glb_cfg.shared_slots`` slots. A small RAM keeps each
 slot's charge, so ``slot_free`` gives the slot back to the right pool one
@@ -199,8 +209,21 @@ nothing is freed. A queue of ten namespace-0 SQEs gets five of them opened (two
 floor, three shared) and stays parked at entry 5. A second queue of
 namespace 1 (floor 1, cap 4) then gets two (one floor, the last shared slot).
 
-Note that a namespace with neither floor nor cap can never take a slot, and
-a queue whose next SQE belongs to it stays parked.
+A namespace whose floor and cap are both 0 can never hold a command, so its
+SQEs must not park their queue for good. Each one completes at once with
+Namespace Not Ready on a shared slot outside any cap, and that slot comes
+back as soon as ``cbg_cq_post`` has written the CQE (the CQ has room, because
+it was reserved at fetch). When the shared pool is full, the SQE is dropped
+and the queue parked like any other, and the first shared free releases it.
+Firmware should therefore keep ``shared_slots`` above 0 while such a
+namespace is in use. The admin reserve is never lent to these commands, so
+the admin queue keeps its guarantee.
+
+Example: the shared pool holds 4 and namespace 0 (floor 2, cap 2) holds its
+two floor slots and two shared ones. An SQE of namespace 1 (floor 0, cap 0)
+parks its queue. When one of namespace 0's shared slots is freed, the SQE
+completes with 0/82h and the next SQE of that queue, for namespace 2 with a
+floor of 1, is opened at once.
 
 CQ reservation
 --------------
@@ -257,10 +280,12 @@ Counts and events
 ``sq_head[q]`` is the entry after the last SQE of queue q taken into a slot.
 ``sq_count`` is the number of slots held by ``sq_count_qid``, one cycle after
 the request. ``slots_idle`` is high when no queue other than 0 holds a slot.
-``events.fetch_error`` pulses at the first error beat of a burst. The burst
-is then dropped from that SQE on and the fetch pointer is rewound to it, as
-for a slot drop, so the queue fetches it again. Firmware is expected to stop
-fetch on this event, since it is a fatal controller error.
+``events.fetch_error`` pulses once for a burst with an error response on any
+of its beats, when its first SQE reaches the slot stage. Every SQE of that
+burst is dropped, none takes a slot, and the fetch pointer is rewound to the
+burst's first entry as for a slot drop, so ``sq_head`` does not pass them and
+the queue fetches them again after recovery. The event also sets CSTS.CFS,
+and fetch stops while CFS is set (that gate lies outside this unit).
 
 Numbers for verification
 ------------------------
@@ -312,20 +337,27 @@ slots         floor, cap, admin reserve, drop, rewind and release by a free
 cq_reserve    a 4-entry CQ shared by two queues, resumed by ``cq_consumed``
 stop          global stop, global disable and per-queue stop
 doorbell      bad queue, value past size, disabled queue, re-enable
-fetch_error   one event per errored burst, every SQE still opened once
+fetch_error   one event per errored burst, no SQE of such a burst opened, every
+              SQE opened once after its fetch is repeated
+not_ready     Namespace Not Ready at once for a namespace with floor and cap
+              0, ahead of field and range errors, the queue parked while the
+              shared pool is full and released by one shared free, the admin
+              reserve untouched
 drr           weights 8:4:2:1 saturated, each share within 5%
-random        mixed traffic, errors, slot limits, namespaces closing
+random        mixed traffic, errors, slot limits, namespaces closing, some
+              namespaces with neither floor nor cap
 reset         reset in mid-traffic, then a doorbell and a table write in the
               first cycle after it
 ============  ===============================================================
 
 The testbench builds with the RAM macro models (``CBG_RAM_MACROS``), so the
-RAMs are tiled as in synthesis. Every line of ``tests.txt`` (24 runs) passes
-in Verilator and in the simulator. In the simulator, ``random`` and ``slots`` also pass from a
-random initial state of the unit. Verilator's line coverage over the 24 runs
-reaches every line of the unit but one, the weighted-mode fallback taken
-when the high class still has no credit after a refill. The measured shares
-are below (seed 1).
+RAMs are tiled as in synthesis. Every line of ``tests.txt`` (26 runs) passes
+in Verilator and in the simulator. The runs from a random initial state
+(``random`` and ``slots`` in the simulator) and the line coverage (every line
+of the unit but one, the weighted-mode fallback taken when the high class
+still has no credit after a refill) were measured on the 24 runs without
+``not_ready``, before bursts were dropped whole, and have not been repeated
+since. The measured shares are below (seed 1).
 
 ========================  ====================  ==========
 Test                      Share                 Expected

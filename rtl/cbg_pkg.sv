@@ -124,6 +124,7 @@ package cbg_pkg;
   localparam status_t StsInvalidPrpOffset = {3'd0, 8'h13};
   localparam status_t StsLbaOutOfRange = {3'd0, 8'h80};
   localparam status_t StsCapacityExceeded = {3'd0, 8'h81};
+  localparam status_t StsNamespaceNotReady = {3'd0, 8'h82};
   localparam status_t StsWriteFault = {3'd2, 8'h80};
   localparam status_t StsUnrecoveredRead = {3'd2, 8'h81};
 

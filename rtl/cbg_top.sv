@@ -564,6 +564,7 @@ module cbg_top
       .clk(clk),
       .rst_n(rst_n),
       .glb_cfg(glb_cfg),
+      .ns_cfg(ns_cfg),
       .cmd_valid(cmd_valid),
       .cmd_ready(cmd_ready),
       .cmd(cmd),

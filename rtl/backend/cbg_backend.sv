@@ -369,10 +369,11 @@ module cbg_backend
   logic                                cpl_open;
   logic                                cpl_fifo_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cpl_open <= 1'b0;
-    else cpl_open <= 1'b1;
-  end
+  cbg_port_open u_cpl_open (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .open (cpl_open)
+  );
 
   assign flash_cpl_ready = cpl_open && cpl_fifo_ready;
 

@@ -89,10 +89,11 @@ module cbg_backend_read #(
   logic                                 rd_open;
   logic                                 input_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rd_open <= 1'b0;
-    else rd_open <= 1'b1;
-  end
+  cbg_port_open u_rd_open (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .open (rd_open)
+  );
 
   assign flash_rd_ready = rd_open && input_ready;
 

@@ -69,11 +69,12 @@ module cbg_chunk_buf
   logic                          ret_valid      [    Banks] [RamLatency];
   port_t                         ret_port       [    Banks] [RamLatency];
 
-  // No port is granted until the first cycle after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
+  // No grant until after reset
+  cbg_port_open u_running (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .open (running)
+  );
 
   // Port decode
   for (genvar port = 0; port < int'(CbNumWr); port++) begin : g_wr_decode
@@ -96,7 +97,6 @@ module cbg_chunk_buf
     logic              gnt_valid;
     logic              write;
     line_t             write_data;
-    logic  [      1:0] write_port;
 
     for (genvar port = 0; port < int'(Ports); port++) begin : g_req
       assign bank_req[port] = port_valid[port] && port_bank[port] == BankSelWidth'(bank);
@@ -116,8 +116,13 @@ module cbg_chunk_buf
     );
 
     assign write = 32'(bank_port[bank]) < CbNumWr;
-    assign write_port = 2'(bank_port[bank]);
-    assign write_data = write ? wr[write_port].data : '0;
+    // Write data by one-hot grant, so no index passes the port list
+    always_comb begin
+      write_data = '0;
+      for (int port = 0; port < int'(CbNumWr); port++) begin
+        if (bank_gnt[bank][port]) write_data = wr[port].data;
+      end
+    end
 
     cbg_ram_sp #(
         .Depth    (BankDepth),

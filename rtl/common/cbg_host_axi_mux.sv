@@ -205,10 +205,11 @@ module cbg_host_axi_mux #(
   logic host_b_open_valid;
   logic host_b_open_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) active <= 1'b0;
-    else active <= 1'b1;
-  end
+  cbg_port_open u_active (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .open (active)
+  );
 
   assign host_r_open_valid = active && host_r_valid;
   assign host_r_ready = active && host_r_open_ready;

@@ -29,6 +29,7 @@ module cbg_prp_dma
     /* verilator lint_off UNUSEDSIGNAL */
     input glb_cfg_t glb_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input ns_cfg_t ns_cfg[Cfg.NumNs],
     input logic cmd_valid,
     output logic cmd_ready,
     input cmd_t cmd,
@@ -90,6 +91,7 @@ module cbg_prp_dma
   localparam int unsigned ListReads = 8;
   localparam logic [HostIdW-2:0] ListFirstId = 7'(Cfg.HostReads);
   localparam logic [HostIdW-2:0] RangeReadId = '1;
+  localparam logic [HostIdW-2:0] RangeCheckId = RangeReadId - 1'b1;
   localparam int unsigned Sources = 3;
 
   typedef struct packed {
@@ -122,7 +124,10 @@ module cbg_prp_dma
   logic     [    Sources-1:0] ar_req;
   logic     [    Sources-1:0] ar_gnt;
   logic                       ar_gnt_valid;
+  // Sources are selected by the one-hot grant
+  /* verilator lint_off UNUSEDSIGNAL */
   logic     [            1:0] ar_gnt_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   haxi_ar_t                   ar_source         [Sources];
   logic                       range_ar_valid;
   haxi_ar_t                   range_ar;
@@ -145,8 +150,11 @@ module cbg_prp_dma
   logic     [    Sources-1:0] done_req;
   logic     [    Sources-1:0] done_gnt;
   logic                       done_gnt_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic     [            1:0] done_gnt_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   done_t                      done_source       [Sources];
+  done_t                      done_pick;
   logic                       done_accept;
   logic                       rsp_fifo_ready;
   dma_rsp_t                   rsp_fifo_in;
@@ -159,27 +167,30 @@ module cbg_prp_dma
   logic                       resolve_req_ready;
   logic                       write_b_ready;
 
-  // Inputs are ignored and readies held low until the first cycle after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
+  // Inputs ignored until after reset
+  cbg_port_open u_running (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .open (running)
+  );
 
   assign r_valid = host_r_valid && running;
 
   // Task creation
   cbg_prp_split #(
-      .Cfg        (Cfg),
-      .cmd_t      (cmd_t),
-      .cmd_split_t(cmd_split_t),
-      .task_new_t (task_new_t),
-      .haxi_ar_t  (haxi_ar_t),
-      .haxi_r_t   (haxi_r_t),
-      .RecordWidth(RecordWidth),
-      .RangeReadId(RangeReadId)
+      .Cfg         (Cfg),
+      .cmd_t       (cmd_t),
+      .cmd_split_t (cmd_split_t),
+      .task_new_t  (task_new_t),
+      .haxi_ar_t   (haxi_ar_t),
+      .haxi_r_t    (haxi_r_t),
+      .RecordWidth (RecordWidth),
+      .RangeReadId (RangeReadId),
+      .RangeCheckId(RangeCheckId)
   ) u_split (
       .clk            (clk),
       .rst_n          (rst_n),
+      .ns_cfg         (ns_cfg),
       .cmd_valid      (cmd_valid),
       .cmd_ready      (cmd_ready),
       .cmd            (cmd),
@@ -341,11 +352,16 @@ module cbg_prp_dma
   );
 
   assign host_ar_valid = ar_gnt_valid;
-  assign host_ar = ar_source[ar_gnt_index];
+  always_comb begin
+    host_ar = '0;
+    for (int source = 0; source < int'(Sources); source++) begin
+      if (ar_gnt[source]) host_ar = ar_source[source];
+    end
+  end
 
   // Read data steering by ID
   assign to_data = !host_r.id[HostIdW-2];
-  assign to_range = host_r.id[HostIdW-2:0] == RangeReadId;
+  assign to_range = host_r.id[HostIdW-2:0] == RangeReadId || host_r.id[HostIdW-2:0] == RangeCheckId;
   assign host_r_ready = running && (to_data ? data_r_ready : 1'b1);
   assign host_b_ready = running && write_b_ready;
 
@@ -363,9 +379,16 @@ module cbg_prp_dma
       .gnt_index(done_gnt_index)
   );
 
-  assign done_accept = done_gnt_valid && (done_source[done_gnt_index].admin || rsp_fifo_ready);
-  assign rsp_fifo_in.tag = done_source[done_gnt_index].tag;
-  assign rsp_fifo_in.status = done_source[done_gnt_index].status;
+  always_comb begin
+    done_pick = '0;
+    for (int source = 0; source < int'(Sources); source++) begin
+      if (done_gnt[source]) done_pick = done_source[source];
+    end
+  end
+
+  assign done_accept = done_gnt_valid && (done_pick.admin || rsp_fifo_ready);
+  assign rsp_fifo_in.tag = done_pick.tag;
+  assign rsp_fifo_in.status = done_pick.status;
 
   cbg_fifo #(
       .payload_t(dma_rsp_t),
@@ -373,7 +396,7 @@ module cbg_prp_dma
   ) u_rsp_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (done_accept && !done_source[done_gnt_index].admin),
+      .in_valid (done_accept && !done_pick.admin),
       .in_ready (rsp_fifo_ready),
       .in_data  (rsp_fifo_in),
       .out_valid(dma_rsp_valid),
@@ -389,9 +412,9 @@ module cbg_prp_dma
       admin_dma_rsp_valid <= 1'b0;
       admin_dma_rsp       <= '0;
     end else begin
-      admin_dma_rsp_valid <= done_accept && done_source[done_gnt_index].admin;
-      if (done_accept && done_source[done_gnt_index].admin) begin
-        admin_dma_rsp.status <= done_source[done_gnt_index].status;
+      admin_dma_rsp_valid <= done_accept && done_pick.admin;
+      if (done_accept && done_pick.admin) begin
+        admin_dma_rsp.status <= done_pick.status;
         admin_busy           <= 1'b0;
       end
       if (admin_take) admin_busy <= 1'b1;

@@ -115,7 +115,7 @@ module cbg_prp_resolve
   logic                                 pend_valid        [Pending];
   logic                                 pend_done         [Pending];
   logic                                 pend_error        [Pending];
-  logic           [                5:0] pend_lane         [Pending];
+  logic           [                2:0] pend_lane         [Pending];
   logic                                 pend_beat         [Pending];
   ctx_t                                 pend_ctx          [Pending];
   host_addr_t                           pend_first        [Pending];
@@ -320,15 +320,15 @@ module cbg_prp_resolve
         pend_valid[issue_slot] <= 1'b1;
         pend_done[issue_slot]  <= 1'b0;
         pend_error[issue_slot] <= 1'b0;
-        pend_lane[issue_slot]  <= s1_entry_addr[5:0];
+        pend_lane[issue_slot]  <= s1_entry_addr[5:3];
         pend_beat[issue_slot]  <= 1'b0;
         pend_ctx[issue_slot]   <= s1;
       end
       if (r_pending) begin
         if (list_r.resp != 2'b00) pend_error[r_slot] <= 1'b1;
         if (!pend_beat[r_slot]) begin
-          pend_first[r_slot]  <= list_r.data[{pend_lane[r_slot], 3'd0}+:64];
-          pend_second[r_slot] <= list_r.data[{pend_lane[r_slot]+6'd8, 3'd0}+:64];
+          pend_first[r_slot]  <= list_r.data[{pend_lane[r_slot], 6'd0}+:64];
+          pend_second[r_slot] <= list_r.data[{pend_lane[r_slot]+3'd1, 6'd0}+:64];
         end else begin
           pend_second[r_slot] <= list_r.data[63:0];
         end
@@ -435,8 +435,9 @@ module cbg_prp_resolve
       build_valid      = 1'b1;
       build_first      = walk_first;
       build_second     = walk_second ? walk_second_entry : walk_first;
-      build_error      = walk_error;
-      build_bad_offset = walk_bad_offset;
+      // The walker's flags belong to the last walk, which a direct task did not use
+      build_error      = !s1_direct && walk_error;
+      build_bad_offset = !s1_direct && walk_bad_offset;
     end
   end
 

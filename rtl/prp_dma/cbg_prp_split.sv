@@ -3,6 +3,8 @@
 // namespace picked round robin among those with a tag and, where needed, a
 // buffer. It creates one task per cycle and parks the command's progress when
 // its namespace runs out of resources while another namespace could go ahead.
+// A deallocate waits at its queue head until its whole range list has been
+// checked, and then parks whenever its next range has not been read yet.
 module cbg_prp_split
   import cbg_pkg::*;
 #(
@@ -17,10 +19,15 @@ module cbg_prp_split
     // cmd_ns_ready falls, because it samples the bit when it picks
     parameter int unsigned DispatchSlack = 4,
     parameter int unsigned RecordWidth = 64,
-    parameter logic [HostIdW-2:0] RangeReadId = '1
+    parameter logic [HostIdW-2:0] RangeReadId = '1,
+    parameter logic [HostIdW-2:0] RangeCheckId = RangeReadId - 1'b1
 ) (
     input logic clk,
     input logic rst_n,
+    // Only the namespace sizes are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ns_cfg_t ns_cfg[Cfg.NumNs],
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic cmd_valid,
     output logic cmd_ready,
     input cmd_t cmd,
@@ -58,23 +65,22 @@ module cbg_prp_split
   localparam int unsigned NsWidth = $clog2(Cfg.NumNs);
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned CmdWidth = $bits(cmd_t);
-  localparam int unsigned ProgressWidth = 17;
+  localparam int unsigned ProgressWidth = 32;
   localparam int unsigned PageBits = 12;
   localparam int unsigned XferWidth = 28;
   localparam int unsigned EntryCountWidth = 17;
-  localparam int unsigned BeatBits = 6;
+  localparam int unsigned RangeIndexWidth = 9;
 
   typedef logic [SlotWidth-1:0] qslot_t;
   typedef logic [CountWidth-1:0] qcount_t;
   typedef logic [ProgressWidth-1:0] progress_t;
+  typedef logic [RangeIndexWidth-1:0] range_index_t;
 
   typedef enum logic [3:0] {
     StIdle,
     StRead,
     StCheck,
     StRun,
-    StRangeFetch,
-    StRangeWait,
     StRangeNext,
     StSplit
   } state_e;
@@ -94,6 +100,7 @@ module cbg_prp_split
   qslot_t                             tail                [Cfg.NumNs];
   qcount_t                            count               [Cfg.NumNs];
   logic         [        Entries-1:0] entry_buf;
+  logic         [        Entries-1:0] entry_list;
   progress_t                          parked_lbas         [Cfg.NumNs];
   progress_t                          parked_tasks        [Cfg.NumNs];
 
@@ -140,22 +147,42 @@ module cbg_prp_split
   logic                               grant;
   logic                               others_ready;
 
-  // Range list reads
-  logic         [                8:0] range_index;
-  logic         [                6:0] range_beat;
-  logic         [                6:0] fetch_beat;
-  logic                               fetch_hi;
-  logic                               window_lo_valid;
-  logic                               window_hi_valid;
-  line_t                              window_lo;
-  line_t                              window_hi;
-  logic         [               12:0] range_rel;
-  logic         [                6:0] range_target_beat;
-  logic         [                5:0] range_lane;
-  logic         [               63:0] range_slba;
-  logic         [               31:0] range_length;
-  logic         [       PageBits+1:0] beat_pos;
-  logic                               range_error;
+  // Range lists
+  logic         [      Cfg.NumNs-1:0] list_checked;
+  status_t                            list_status         [Cfg.NumNs];
+  logic         [      Cfg.NumNs-1:0] list_waiting;
+  range_index_t                       list_index          [Cfg.NumNs];
+  logic         [      Cfg.NumNs-1:0] list_ready;
+  logic         [      Cfg.NumNs-1:0] check_need;
+  logic                               check_busy;
+  logic                               check_launch;
+  logic                               check_reading;
+  logic         [        NsWidth-1:0] check_ns;
+  logic                               check_pick_valid;
+  // One-hot grant is not needed beside its index
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [      Cfg.NumNs-1:0] check_pick_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [        NsWidth-1:0] check_pick_ns;
+  // Only the list fields of a command under check are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_t                               check_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               check_ready;
+  logic                               check_done_valid;
+  ns_t                                check_done_ns;
+  status_t                            check_done_status;
+  logic                               fetch_valid;
+  logic                               fetch_ready;
+  range_index_t                       fetch_index;
+  logic                               consume;
+  logic         [      Cfg.NumNs-1:0] range_valid;
+  logic         [      Cfg.NumNs-1:0] range_error;
+  logic         [               63:0] range_slba          [Cfg.NumNs];
+  logic         [               31:0] range_length        [Cfg.NumNs];
+  logic                               ranges_busy;
+  logic                               list_needs_check;
+  logic         [               31:0] range_left;
 
   // Output FIFOs
   logic                               task_fifo_ready;
@@ -179,6 +206,7 @@ module cbg_prp_split
         count[ns] <= '0;
       end
       entry_buf    <= '0;
+      entry_list   <= '0;
       cmd_ns_ready <= '0;
     end else begin
       for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
@@ -197,8 +225,17 @@ module cbg_prp_split
         entry_buf[{
           push_ns, tail[push_ns]
         }] <= cmd.kind == KindWrite || cmd.kind == KindRead || cmd.kind == KindZeroes;
+        entry_list[{push_ns, tail[push_ns]}] <= list_needs_check;
       end
     end
+  end
+
+  // A deallocate whose PRPs pass the offset checks has its list checked
+  always_comb begin
+    logic [PageBits+1:0] list_end;
+    list_end = {2'b0, cmd.prp1[PageBits-1:0]} + 14'({cmd.dsm_ranges, 4'd0}) + 14'd16;
+    list_needs_check = cmd.kind == KindDealloc && cmd.deallocate && cmd.prp1[1:0] == '0 &&
+        !(list_end > 14'd4096 && cmd.prp2[PageBits-1:0] != '0);
   end
 
   cbg_ram_1r1w #(
@@ -211,8 +248,8 @@ module cbg_prp_split
       .wr_en  (push),
       .wr_addr({push_ns, tail[push_ns]}),
       .wr_data(cmd),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_addr),
+      .rd_en  (ram_rd_en || check_launch),
+      .rd_addr(check_launch ? {check_pick_ns, head[check_pick_ns]} : ram_rd_addr),
       .rd_data(ram_rd_data)
   );
 
@@ -220,7 +257,7 @@ module cbg_prp_split
   always_comb begin
     for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
       eligible[ns] = count[ns] != '0 && tag_ns_ok[ns] &&
-          (buf_ns_ok[ns] || !entry_buf[{NsWidth'(ns), head[ns]}]);
+          (buf_ns_ok[ns] || !entry_buf[{NsWidth'(ns), head[ns]}]) && list_ready[ns];
     end
   end
 
@@ -311,35 +348,121 @@ module cbg_prp_split
   end
 
   assign record_valid = grant;
-  assign record_tag = tag_alloc_tag;
+  assign record_tag   = tag_alloc_tag;
 
-  // Range i sits at byte s + 16i of the aligned beats that start at PRP1's beat
-  assign range_rel = {7'd0, active.prp1[BeatBits-1:0]} + {range_index, 4'd0};
-  assign range_target_beat = range_rel[12:BeatBits];
-  assign range_lane = range_rel[BeatBits-1:0];
-
-  // Context attributes in the first dword of a range are ignored
+  // List checks, one at a time, of deallocates at their queue heads. The
+  // command is read from the queue RAM in a cycle without a pick.
   always_comb begin
-    logic [2*LineW-1:0] window;
-    window = {window_hi, window_lo};
-    range_length = window[{1'b0, range_lane, 3'd0}+32+:32];
-    range_slba = window[{1'b0, range_lane, 3'd0}+64+:64];
-  end
-
-  assign beat_pos = {2'b0, active.prp1[PageBits-1:BeatBits], 6'd0} + {1'b0, fetch_beat, 6'd0};
-
-  always_comb begin
-    range_ar = '0;
-    range_ar.id = {1'b0, RangeReadId};
-    range_ar.len = '0;
-    if (beat_pos[PageBits]) begin
-      range_ar.addr = {active.prp2[HostAddrW-1:PageBits], beat_pos[PageBits-1:0]};
-    end else begin
-      range_ar.addr = {active.prp1[HostAddrW-1:PageBits], beat_pos[PageBits-1:0]};
+    for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
+      check_need[ns] = count[ns] != '0 && entry_list[{NsWidth'(ns), head[ns]}] && !list_checked[ns];
+      list_ready[ns] = !entry_list[{NsWidth'(ns), head[ns]}] ||
+          (list_checked[ns] && (!list_waiting[ns] || range_valid[ns]));
     end
   end
 
-  assign range_ar_valid = state == StRangeFetch;
+  cbg_rr_arb #(
+      .Requesters(Cfg.NumNs)
+  ) u_check_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (check_need),
+      .hold     (1'b0),
+      .accept   (check_launch),
+      .gnt_valid(check_pick_valid),
+      .gnt      (check_pick_gnt),
+      .gnt_index(check_pick_ns)
+  );
+
+  assign check_launch = check_pick_valid && !check_busy && !pick;
+  assign check_cmd = cmd_t'(ram_rd_data);
+
+  // Range of the active deallocate, and the fetch of its next one
+  assign range_left = range_length[active_ns] - lbas_done;
+  assign fetch_index = list_index[active_ns] + RangeIndexWidth'(consume);
+
+  always_comb begin
+    fetch_valid = 1'b0;
+    consume = 1'b0;
+    if (state == StRangeNext && list_index[active_ns] != {1'b0, active.dsm_ranges} + 1'b1) begin
+      if (range_valid[active_ns] && !range_error[active_ns] && range_left == '0) consume = 1'b1;
+      else if (!range_valid[active_ns] && !list_waiting[active_ns]) fetch_valid = 1'b1;
+    end
+    if (state == StRun && grant && last_task && is_range_cmd) consume = 1'b1;
+    // Read the next range as soon as this one is used up
+    if (consume && fetch_index != {1'b0, active.dsm_ranges} + 1'b1) fetch_valid = 1'b1;
+  end
+
+  cbg_prp_ranges #(
+      .Cfg      (Cfg),
+      .haxi_ar_t(haxi_ar_t),
+      .haxi_r_t (haxi_r_t),
+      .CheckId  (RangeCheckId),
+      .FetchId  (RangeReadId)
+  ) u_ranges (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .check_valid      (check_reading),
+      .check_ready      (check_ready),
+      .check_ns         (ns_t'(check_ns)),
+      .check_prp1       (check_cmd.prp1),
+      .check_prp2       (check_cmd.prp2),
+      .check_last       (check_cmd.dsm_ranges),
+      .check_size       (ns_cfg[check_ns].size_lbas),
+      .check_done_valid (check_done_valid),
+      .check_done_ns    (check_done_ns),
+      .check_done_status(check_done_status),
+      .fetch_valid      (fetch_valid),
+      .fetch_ready      (fetch_ready),
+      .fetch_ns         (ns_t'(active_ns)),
+      .fetch_index      (8'(fetch_index)),
+      .fetch_prp1       (active.prp1),
+      .fetch_prp2       (active.prp2),
+      .clear_valid      (consume || pop),
+      .clear_ns         (ns_t'(active_ns)),
+      .range_valid      (range_valid),
+      .range_error      (range_error),
+      .range_slba       (range_slba),
+      .range_length     (range_length),
+      .range_ar_valid   (range_ar_valid),
+      .range_ar_ready   (range_ar_ready),
+      .range_ar         (range_ar),
+      .range_r_valid    (range_r_valid),
+      .range_r          (range_r),
+      .busy             (ranges_busy)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_busy    <= 1'b0;
+      check_reading <= 1'b0;
+      check_ns      <= '0;
+      list_checked  <= '0;
+      list_waiting  <= '0;
+      for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
+        list_status[ns] <= StsSuccess;
+        list_index[ns]  <= '0;
+      end
+    end else begin
+      check_reading <= check_launch;
+      if (check_launch) begin
+        check_busy <= 1'b1;
+        check_ns   <= check_pick_ns;
+      end
+      if (check_done_valid) begin
+        check_busy                  <= 1'b0;
+        list_checked[check_done_ns] <= 1'b1;
+        list_status[check_done_ns]  <= check_done_status;
+      end
+      if (fetch_valid) list_waiting[active_ns] <= 1'b1;
+      else if (consume) list_waiting[active_ns] <= 1'b0;
+      if (consume) list_index[active_ns] <= list_index[active_ns] + 1'b1;
+      if (pop) begin
+        list_checked[active_ns] <= 1'b0;
+        list_waiting[active_ns] <= 1'b0;
+        list_index[active_ns]   <= '0;
+      end
+    end
+  end
 
   // Splitter
   assign is_range_cmd = active.kind == KindDealloc;
@@ -356,26 +479,17 @@ module cbg_prp_split
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state           <= StIdle;
-      active          <= '0;
-      active_ns       <= '0;
-      cur_lba         <= '0;
-      remaining       <= '0;
-      lbas_done       <= '0;
-      tasks           <= '0;
-      split_status    <= StsSuccess;
-      xfer_offset     <= '0;
-      list_entries    <= '0;
-      is_4k           <= 1'b0;
-      range_index     <= '0;
-      range_beat      <= '0;
-      fetch_beat      <= '0;
-      fetch_hi        <= 1'b0;
-      window_lo_valid <= 1'b0;
-      window_hi_valid <= 1'b0;
-      window_lo       <= '0;
-      window_hi       <= '0;
-      range_error     <= 1'b0;
+      state        <= StIdle;
+      active       <= '0;
+      active_ns    <= '0;
+      cur_lba      <= '0;
+      remaining    <= '0;
+      lbas_done    <= '0;
+      tasks        <= '0;
+      split_status <= StsSuccess;
+      xfer_offset  <= '0;
+      list_entries <= '0;
+      is_4k        <= 1'b0;
       for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
         parked_lbas[ns]  <= '0;
         parked_tasks[ns] <= '0;
@@ -396,8 +510,8 @@ module cbg_prp_split
           loaded = cmd_t'(ram_rd_data);
           active <= loaded;
           is_4k <= loaded.lba_fmt == LbaFmt4k;
-          lbas_done <= 32'(parked_lbas[active_ns]);
-          tasks <= 32'(parked_tasks[active_ns]);
+          lbas_done <= parked_lbas[active_ns];
+          tasks <= parked_tasks[active_ns];
           split_status <= StsSuccess;
           total_bytes = (loaded.lba_fmt == LbaFmt4k) ? {19'd0, 17'(loaded.nlb) + 17'd1, 12'd0} :
               {22'd0, 17'(loaded.nlb) + 17'd1, 9'd0};
@@ -411,11 +525,6 @@ module cbg_prp_split
           remaining <= 32'(active.nlb) + 32'd1 - lbas_done;
           cur_lba <= active.slba + 64'(lbas_done);
           xfer_offset <= is_4k ? XferWidth'({lbas_done, 12'd0}) : XferWidth'({lbas_done, 9'd0});
-          range_index <= '0;
-          range_beat <= '0;
-          window_lo_valid <= 1'b0;
-          window_hi_valid <= 1'b0;
-          range_error <= 1'b0;
           range_pages = ({8'd0, active.dsm_ranges, 4'd0} + 20'd16 +
               20'(active.prp1[PageBits-1:0]) > 20'd4096) ? 17'd1 : 17'd0;
           if (active.kind == KindFlush) begin
@@ -428,8 +537,12 @@ module cbg_prp_split
                          (range_pages != 0 && active.prp2[PageBits-1:0] != 0)) begin
               split_status <= StsInvalidPrpOffset;
               state        <= StSplit;
+            end else if (list_status[active_ns] != StsSuccess) begin
+              // A range past the end or a failed list read: no task at all
+              split_status <= list_status[active_ns];
+              state        <= StSplit;
             end else begin
-              state <= StRangeFetch;
+              state <= StRangeNext;
             end
           end else if (moves_data && (active.prp1[1:0] != 0 ||
                        (list_entries == 17'd1 && active.prp2[PageBits-1:0] != 0) ||
@@ -448,61 +561,34 @@ module cbg_prp_split
             remaining <= remaining - 32'(chunk_lbas);
             lbas_done <= lbas_done + 32'(chunk_lbas);
             xfer_offset <= xfer_offset + (is_4k ? XferWidth'(4096) : XferWidth'({chunk_lbas, 9'd0}));
-            if (last_task) state <= is_range_cmd ? StRangeNext : StSplit;
-          end else if (others_ready && !is_range_cmd) begin
-            parked_lbas[active_ns]  <= ProgressWidth'(lbas_done);
-            parked_tasks[active_ns] <= ProgressWidth'(tasks);
+            if (last_task) begin
+              state <= is_range_cmd ? StRangeNext : StSplit;
+              if (is_range_cmd) lbas_done <= '0;
+            end
+          end else if (others_ready) begin
+            parked_lbas[active_ns]  <= lbas_done;
+            parked_tasks[active_ns] <= tasks;
             state                   <= StIdle;
           end
         end
 
-        StRangeFetch: begin
-          if (range_ar_ready) state <= StRangeWait;
-        end
-
-        StRangeWait: begin
-          if (range_r_valid) begin
-            if (range_r.resp != 2'b00) range_error <= 1'b1;
-            if (fetch_hi) begin
-              window_hi       <= range_r.data;
-              window_hi_valid <= 1'b1;
-            end else begin
-              window_lo       <= range_r.data;
-              window_lo_valid <= 1'b1;
-              window_hi_valid <= 1'b0;
-              range_beat      <= fetch_beat;
-            end
-            state <= StRangeNext;
-          end
-        end
-
         StRangeNext: begin
-          if (range_error) begin
+          if (list_index[active_ns] == {1'b0, active.dsm_ranges} + 1'b1) begin
+            state <= StSplit;
+          end else if (!range_valid[active_ns]) begin
+            // Park until the range has been read, so other namespaces go on
+            parked_lbas[active_ns]  <= lbas_done;
+            parked_tasks[active_ns] <= tasks;
+            state                   <= StIdle;
+          end else if (range_error[active_ns]) begin
             split_status <= StsDataTransferError;
             state        <= StSplit;
-          end else if (range_index == {1'b0, active.dsm_ranges} + 9'd1) begin
-            state <= StSplit;
-          end else if (!window_lo_valid || range_target_beat != range_beat) begin
-            if (window_hi_valid && range_target_beat == range_beat + 1'b1) begin
-              window_lo       <= window_hi;
-              window_hi_valid <= 1'b0;
-              range_beat      <= range_beat + 1'b1;
-            end else begin
-              fetch_beat <= range_target_beat;
-              fetch_hi   <= 1'b0;
-              state      <= StRangeFetch;
-            end
-          end else if (range_lane > 6'd48 && !window_hi_valid) begin
-            // The range runs into the next beat
-            fetch_beat <= range_beat + 1'b1;
-            fetch_hi   <= 1'b1;
-            state      <= StRangeFetch;
+          end else if (consume) begin
+            lbas_done <= '0;
           end else begin
-            range_index <= range_index + 1'b1;
-            cur_lba     <= range_slba;
-            remaining   <= range_length;
-            lbas_done   <= '0;
-            if (range_length != 0) state <= StRun;
+            cur_lba   <= range_slba[active_ns] + 64'(lbas_done);
+            remaining <= range_left;
+            state     <= StRun;
           end
         end
 
@@ -558,7 +644,8 @@ module cbg_prp_split
       logic queued;
       queued = 1'b0;
       for (int ns = 0; ns < int'(Cfg.NumNs); ns++) queued = queued | (count[ns] != '0);
-      idle <= !queued && !push && state == StIdle && task_fifo_count == '0 &&
+      idle <= !queued && !push && state == StIdle && !check_busy && !ranges_busy &&
+          task_fifo_count == '0 &&
           split_fifo_count == '0;
     end
   end
@@ -576,11 +663,17 @@ module cbg_prp_split
   assert property (@(posedge clk) disable iff (!rst_n) state == StRun |-> remaining != '0)
   else $error("task with no blocks left");
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == StRangeWait && range_r_valid |-> range_r.last)
-  else $error("range read longer than one beat");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      range_r_valid |-> range_r.id[HostIdW-2:0] == RangeReadId)
+      range_r_valid |-> range_r.id[HostIdW-2:0] == RangeReadId
+      || range_r.id[HostIdW-2:0] == RangeCheckId)
   else $error("range read data with a foreign ID");
+  assert property (@(posedge clk) disable iff (!rst_n) !fetch_valid || fetch_ready)
+  else $error("range fetch refused");
+  assert property (@(posedge clk) disable iff (!rst_n) !check_reading || check_ready)
+  else $error("list check started while one runs");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == StRun && is_range_cmd |-> list_checked[active_ns]
+      && list_status[active_ns] == StsSuccess)
+  else $error("deallocate task before its list passed the check");
 `endif
 
 endmodule

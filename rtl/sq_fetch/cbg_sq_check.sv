@@ -14,7 +14,7 @@ module cbg_sq_check
     input  ns_cfg_t                    ns_cfg   [NumNs],
     input  logic       [          3:0] mdts_log2,
     output status_t                    status,
-    output logic                       ns_known,
+    output logic                       slot_anon,
     output ns_t                        ns,
     output task_kind_e                 kind,
     output logic       [CostWidth-1:0] cost
@@ -26,7 +26,9 @@ module cbg_sq_check
   ns_cfg_t                  cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     opcode_ok;
+  logic                     ns_known;
   logic                     ns_ok;
+  logic                     ns_ready;
   logic                     fields_ok;
   logic                     range_ok;
   logic                     mdts_ok;
@@ -68,6 +70,11 @@ module cbg_sq_check
   assign cfg = ns_cfg[ns];
   assign ns_ok = ns_known && cfg.enabled;
 
+  // A namespace with neither slot floor nor shared cap can never hold a
+  // command, so its SQEs complete at once on a slot of the shared pool
+  assign ns_ready = (cfg.slot_floor != '0) || (cfg.slot_cap != '0);
+  assign slot_anon = !ns_known || !ns_ready;
+
   assign fields_ok = (sqe.psdt == '0) && (sqe.fuse == '0);
 
   // LBA range
@@ -85,6 +92,7 @@ module cbg_sq_check
     if (admin) status = StsSuccess;
     else if (!opcode_ok) status = StsInvalidOpcode;
     else if (!ns_ok) status = StsInvalidNamespace;
+    else if (!ns_ready) status = StsNamespaceNotReady;
     else if (!fields_ok) status = StsInvalidField;
     else if (has_range && !range_ok) status = StsLbaOutOfRange;
     else if (has_data && !mdts_ok) status = StsInvalidField;

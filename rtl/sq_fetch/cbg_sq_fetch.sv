@@ -4,7 +4,8 @@
 // the SQ's CQ. Returned SQEs are checked and given a command slot one per
 // cycle in arrival order, which keeps SQE order per queue because a queue has
 // at most one burst in flight. An SQE that finds no slot is dropped with the
-// rest of its burst and the fetch pointer rewinds to it.
+// rest of its burst and the fetch pointer rewinds to it. A burst with an error
+// response on any beat is dropped whole.
 module cbg_sq_fetch
   import cbg_pkg::*;
 #(
@@ -89,7 +90,6 @@ module cbg_sq_fetch
 
   typedef struct packed {
     fetch_tag_t tag;
-    logic       error;
     logic       last;
     line_t      data;
   } beat_t;
@@ -148,6 +148,8 @@ module cbg_sq_fetch
   burst_t                            tag_beat       [FetchTags];
   burst_t                            tag_taken      [FetchTags];
   logic       [       FetchTags-1:0] tag_dropped;
+  logic       [       FetchTags-1:0] tag_arrived;
+  logic       [       FetchTags-1:0] tag_error;
   qptr_t                             tag_rewind     [FetchTags];
 
   logic       [ BeatCreditWidth-1:0] beat_credit;
@@ -298,6 +300,7 @@ module cbg_sq_fetch
   /* verilator lint_on UNUSEDSIGNAL */
 
   beat_t                                beat_in;
+  logic                                 beat_error;
   beat_t                                beat_out;
   logic                                 beat_out_valid;
   logic                                 beat_pop;
@@ -308,20 +311,20 @@ module cbg_sq_fetch
   parse_t                               p2;
   logic                                 p2_valid;
   status_t                              p2_status;
-  logic                                 p2_ns_known;
+  logic                                 p2_anon;
   ns_t                                  p2_ns;
   task_kind_e                           p2_kind;
   cost_t                                p2_cost;
   parse_t                               p3;
   logic                                 p3_valid;
   status_t                              p3_status;
-  logic                                 p3_ns_known;
+  logic                                 p3_anon;
   ns_t                                  p3_ns;
   task_kind_e                           p3_kind;
   cost_t                                p3_cost;
 
   status_t                              check_status;
-  logic                                 check_ns_known;
+  logic                                 check_anon;
   ns_t                                  check_ns;
   task_kind_e                           check_kind;
   cost_t                                check_cost;
@@ -352,10 +355,10 @@ module cbg_sq_fetch
   logic                                 admin_in_ready;
   logic                                 admin_done;
 
-  assign beat_in.tag   = fetch_tag_t'(host_r.id);
-  assign beat_in.error = host_r.resp != 2'b00;
-  assign beat_in.last  = host_r.last;
-  assign beat_in.data  = host_r.data;
+  assign beat_in.tag  = fetch_tag_t'(host_r.id);
+  assign beat_error   = host_r.resp != 2'b00;
+  assign beat_in.last = host_r.last;
+  assign beat_in.data = host_r.data;
 
   // Every beat has a credit, so the read channel is never held
   cbg_fifo #(
@@ -373,7 +376,9 @@ module cbg_sq_fetch
       .count    (beat_count)
   );
 
-  assign beat_pop = beat_out_valid && !stall;
+  // A burst is parsed only once its last beat is in, so that an error on any
+  // beat drops every SQE of the burst before one of them takes a slot
+  assign beat_pop = beat_out_valid && !stall && tag_arrived[beat_out.tag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,27 +394,27 @@ module cbg_sq_fetch
 
   always_ff @(posedge clk) begin
     if (!stall) begin
-      p1.tag      <= beat_out.tag;
-      p1.qid      <= tag_qid[beat_out.tag];
-      p1.cqid     <= tag_cqid[beat_out.tag];
-      p1.ptr      <= tag_start[beat_out.tag] + qptr_t'(tag_beat[beat_out.tag]);
-      p1.last     <= beat_out.last;
-      p1.error    <= beat_out.error;
-      p1.sqe      <= sqe_t'(beat_out.data);
+      p1.tag    <= beat_out.tag;
+      p1.qid    <= tag_qid[beat_out.tag];
+      p1.cqid   <= tag_cqid[beat_out.tag];
+      p1.ptr    <= tag_start[beat_out.tag] + qptr_t'(tag_beat[beat_out.tag]);
+      p1.last   <= beat_out.last;
+      p1.error  <= tag_error[beat_out.tag];
+      p1.sqe    <= sqe_t'(beat_out.data);
 
-      p2          <= p1;
-      p2_status   <= check_status;
-      p2_ns_known <= check_ns_known;
-      p2_ns       <= check_ns;
-      p2_kind     <= check_kind;
-      p2_cost     <= check_cost;
+      p2        <= p1;
+      p2_status <= check_status;
+      p2_anon   <= check_anon;
+      p2_ns     <= check_ns;
+      p2_kind   <= check_kind;
+      p2_cost   <= check_cost;
 
-      p3          <= p2;
-      p3_status   <= p2_status;
-      p3_ns_known <= p2_ns_known;
-      p3_ns       <= p2_ns;
-      p3_kind     <= p2_kind;
-      p3_cost     <= p2_cost;
+      p3        <= p2;
+      p3_status <= p2_status;
+      p3_anon   <= p2_anon;
+      p3_ns     <= p2_ns;
+      p3_kind   <= p2_kind;
+      p3_cost   <= p2_cost;
     end
   end
 
@@ -422,7 +427,7 @@ module cbg_sq_fetch
       .ns_cfg   (ns_cfg),
       .mdts_log2(glb_cfg.mdts_log2),
       .status   (check_status),
-      .ns_known (check_ns_known),
+      .slot_anon(check_anon),
       .ns       (check_ns),
       .kind     (check_kind),
       .cost     (check_cost)
@@ -467,7 +472,7 @@ module cbg_sq_fetch
       .slot_cap       (slot_cap),
       .alloc_valid    (p3_try),
       .alloc_admin    (p3_admin),
-      .alloc_ns_known (p3_ns_known),
+      .alloc_ns_known (!p3_anon),
       .alloc_ns       (p3_ns),
       .alloc_ok       (alloc_ok),
       .alloc_slot     (alloc_slot),
@@ -530,6 +535,8 @@ module cbg_sq_fetch
     if (!rst_n) begin
       tag_free    <= '1;
       tag_dropped <= '0;
+      tag_arrived <= '0;
+      tag_error   <= '0;
       for (int t = 0; t < int'(FetchTags); t++) begin
         tag_qid[t]    <= '0;
         tag_cqid[t]   <= '0;
@@ -541,6 +548,11 @@ module cbg_sq_fetch
       end
     end else begin
       if (beat_pop) tag_beat[beat_out.tag] <= tag_beat[beat_out.tag] + 1'b1;
+
+      if (host_r_valid && host_r_ready) begin
+        if (beat_in.last) tag_arrived[beat_in.tag] <= 1'b1;
+        if (beat_error) tag_error[beat_in.tag] <= 1'b1;
+      end
 
       if (p3_valid && !stall) begin
         tag_taken[p3.tag] <= p3_taken_total;
@@ -554,6 +566,8 @@ module cbg_sq_fetch
       if (s3_issue) begin
         tag_free[tag_new]    <= 1'b0;
         tag_dropped[tag_new] <= 1'b0;
+        tag_arrived[tag_new] <= 1'b0;
+        tag_error[tag_new]   <= 1'b0;
         tag_qid[tag_new]     <= s3_qid;
         tag_cqid[tag_new]    <= s3_cqid;
         tag_start[tag_new]   <= s3_ptr;
@@ -659,7 +673,7 @@ module cbg_sq_fetch
       .take_valid    (p3_take),
       .take_ptr      (p3.ptr),
       .fail_valid    (p3_fail),
-      .fail_ns_known (p3_ns_known),
+      .fail_ns_known (!p3_anon),
       .fail_ns       (p3_ns),
       .release_valid (release_valid),
       .release_shared(release_shared),
@@ -711,6 +725,12 @@ module cbg_sq_fetch
   assert property (@(posedge clk) disable iff (!rst_n)
       !beat_pop || (beat_out.last == (tag_beat[beat_out.tag] + 1'b1 == tag_size[beat_out.tag])))
   else $error("burst length differs from the request");
+
+  // A burst with an error gives no slot, and is parsed only once complete
+  assert property (@(posedge clk) disable iff (!rst_n) !(p3_take && tag_error[p3.tag]))
+  else $error("SQE of a burst with an error took a slot");
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_pop || tag_arrived[beat_out.tag])
+  else $error("SQE parsed before its burst was complete");
 
   // Bursts stay inside the ring and the page
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -277,6 +277,28 @@ module tb_axi_mux_check #(
     done = 1'b1;
   end
 
+  // No response is taken in reset or at the first edge after it, and with
+  // host registers the channels are open from the second edge on. The first
+  // edge of the simulation is skipped, because the reset flops start from a
+  // random value and are only cleared then.
+  int edges_out_of_reset = 0;
+  int edges_in_reset = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      edges_out_of_reset <= 0;
+      edges_in_reset <= edges_in_reset + 1;
+      if (edges_in_reset > 0 && (host_r_ready || host_b_ready))
+        $error("mux takes a host response in reset");
+    end else begin
+      if (edges_out_of_reset < 2) edges_out_of_reset <= edges_out_of_reset + 1;
+      if (edges_out_of_reset == 0 && (host_r_ready || host_b_ready))
+        $error("mux takes a host response at the first edge after reset");
+      if (HostRegs && edges_out_of_reset == 1 && !(host_r_ready && host_b_ready))
+        $error("mux host channels not open at the second edge after reset");
+    end
+  end
+
   // Monitor
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -102,6 +102,7 @@ module tb_prp_dma;
       .clk                (clk),
       .rst_n              (rst_n),
       .glb_cfg            (glb_cfg),
+      .ns_cfg             (ns_cfg),
       .cmd_valid          (cmd_valid),
       .cmd_ready          (cmd_ready),
       .cmd                (cmd),
@@ -194,6 +195,7 @@ module tb_prp_dma;
   int host_max_latency = 60;
   int backpressure = 1;
   int task_ready_pct = 80;
+  int range_extra_latency = 0;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -268,6 +270,7 @@ module tb_prp_dma;
         burst.beats = host_ar.len + 1;
         burst.sent = 0;
         burst.ready_at = cycle + urand(host_min_latency, host_max_latency);
+        if (host_ar.id >= 126) burst.ready_at += range_extra_latency;
         burst.error = bad_read_page.exists(host_ar.addr >> 12);
         if (((host_ar.addr & 64'hfff) + 64 * host_ar.len) >= 4096 + (host_ar.addr & 63)) begin
           $error("read burst crosses a page: %h len %0d", host_ar.addr, host_ar.len);
@@ -845,7 +848,8 @@ module tb_prp_dma;
       p = by_tag[t.tag];
       want = task_status(p.slot, p.e);
       if (status != want) begin
-        $error("slot %0d chunk %0d DMA status %h, expected %h", p.slot, t.chunk, status, want);
+        $error("slot %0d chunk %0d at transfer offset %0d: DMA status %h, expected %h", p.slot,
+               t.chunk, p.e.xfer_offset, status, want);
         errors++;
       end
       checking = 1;
@@ -1081,8 +1085,12 @@ module tb_prp_dma;
     if (kind == KindRead) add_guards(slot, total);
   endtask
 
+  // A DSM of random ranges. over_at puts range over_at past the namespace
+  // end, by over_by LBAs (0 ends it exactly at the end, which is allowed).
   task automatic add_dsm(int ns, bit fmt4k, int ranges, bit ad, int offset1, bit bad,
-                         output int slot);
+                         output int slot, input int over_at = -1, input int over_by = 1,
+                         input bit bad_second = 0);
+    bit past_end;
     cmd_rec_t r;
     longint unsigned page0;
     longint unsigned page1;
@@ -1108,12 +1116,18 @@ module tb_prp_dma;
     cmds[slot] = r;
     expected[slot] = {};
     xfer = 0;
+    past_end = 0;
     for (int i = 0; i < ranges; i++) begin
       longint unsigned slba;
       int length;
       longint unsigned position;
-      slba = urand(0, 100000);
+      slba   = urand(0, 100000);
       length = (i % 5 == 3) ? 0 : urand(1, 40);
+      if (i == over_at) begin
+        length = urand(1, 40);
+        slba   = ns_cfg[ns].size_lbas - length + over_by;
+      end
+      if (slba + length > ns_cfg[ns].size_lbas) past_end = 1;
       position = offset1 + 16 * i;
       for (int d = 0; d < 16; d++) begin
         longint unsigned value;
@@ -1124,10 +1138,18 @@ module tb_prp_dma;
       end
       if (ad) split_range(slot, slba, length, fmt4k, KindDealloc, xfer);
     end
-    if (bad) begin
-      bad_read_page[page0>>12] = 1;
+    // A list that fails its check creates no task
+    if (ad && past_end) begin
       expected[slot] = {};
-      cmds[slot].split_status = StsDataTransferError;
+      cmds[slot].split_status = StsLbaOutOfRange;
+    end
+    if (bad || (bad_second && offset1 + 16 * ranges > 4096)) begin
+      if (bad) bad_read_page[page0>>12] = 1;
+      else bad_read_page[page1>>12] = 1;
+      if (ad) begin
+        expected[slot] = {};
+        cmds[slot].split_status = StsDataTransferError;
+      end
     end
   endtask
 
@@ -1271,6 +1293,118 @@ module tb_prp_dma;
     add_dsm(2, 0, 8, 1, 0, 1, slot);
     cmd_q.push_back(cmds[slot].c);
     wait_done(200000);
+  endtask
+
+  // AXI errors on PRP list pages, first or chained, among good commands of
+  // every namespace. Only the tasks that need an entry of a bad list page get
+  // Data Transfer Error, and every command is split and answered.
+  task automatic test_list_error();
+    int bad_lists;
+    bad_lists = 0;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 12; i++) begin
+        int slot;
+        bit fmt4k;
+        int nlb0;
+        int offset1;
+        int list_offset;
+        int chain_every;
+        fmt4k = $urandom % 2;
+        nlb0 = fmt4k ? urand(2, 31) : urand(16, 255);
+        offset1 = ($urandom % 2) ? 0 : 4 * urand(1, 1023);
+        list_offset = ($urandom % 2) ? 0 : 8 * urand(1, 400);
+        chain_every = ($urandom % 3 == 0) ? urand(2, 5) : 0;
+        add_cmd(($urandom % 2) ? KindWrite : KindRead, urand(0, 3), fmt4k, urand(0, 50000), nlb0,
+                offset1, list_offset, chain_every, slot);
+        if (cmds[slot].pages.size() > 2 && $urandom % 3 == 0) begin
+          bad_read_page[cmds[slot].c.prp2>>12] = 1;
+          cmds[slot].bad_list = 1;
+          bad_lists++;
+        end
+        cmd_q.push_back(cmds[slot].c);
+      end
+      wait_done(200000);
+    end
+    check_guards();
+    if (bad_lists == 0) begin
+      $error("no list read error was planted");
+      errors++;
+    end
+  endtask
+
+  // True once every command from first to next_slot - 1 has been split
+  function automatic bit slots_split(int first);
+    for (int s = first; s < next_slot; s++) if (!cmds[s].done) return 0;
+    return 1;
+  endfunction
+
+  task automatic writes_beside_dsm(int dsm_slot, int budget);
+    int first;
+    int slot;
+    int waited;
+    first = next_slot;
+    for (int i = 0; i < 8; i++) begin
+      // One or two chunks each, so buffers never run short
+      add_cmd(KindWrite, 1 + i % 3, 1, urand(0, 5000), urand(0, 1), 0, 0, 0, slot);
+      cmd_q.push_back(cmds[slot].c);
+    end
+    waited = 0;
+    while (!slots_split(
+        first
+    ) && waited < budget) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!slots_split(first)) begin
+      $error("writes of other namespaces wait behind a DSM range list");
+      errors++;
+    end
+    if (cmds[dsm_slot].done) begin
+      $error("the slow DSM finished early, so the test shows nothing");
+      errors++;
+    end
+  endtask
+
+  // Every range is checked before the first task: one range past the end
+  // fails the whole DSM with no task, one ending exactly at the end passes,
+  // and a list read error on either page gives Data Transfer Error with no
+  // task. A list read in namespace 0 that takes 3,000 cycles per read holds up
+  // no other namespace, neither while it is checked nor while its tasks are
+  // created.
+  task automatic test_dsm_check();
+    int slot;
+    int dsm_slot;
+    int waited;
+    for (int i = 0; i < 8; i++) begin
+      int ranges;
+      int offset;
+      ranges = urand(1, 256);
+      offset = 4 * urand(0, 1023);
+      add_dsm(i % 4, i % 2, ranges, 1, offset, 0, slot, urand(0, ranges - 1), urand(1, 3));
+      cmd_q.push_back(cmds[slot].c);
+      add_dsm(i % 4, i % 2, ranges, 1, offset, 0, slot, urand(0, ranges - 1), 0);
+      cmd_q.push_back(cmds[slot].c);
+      add_dsm(i % 4, i % 2, urand(200, 256), 1, 4 * urand(800, 1023), 0, slot, -1, 1, 1);
+      cmd_q.push_back(cmds[slot].c);
+      add_dsm(i % 4, i % 2, urand(1, 256), 1, 4 * urand(0, 1023), (i % 4) == 1, slot);
+      cmd_q.push_back(cmds[slot].c);
+      random_prp_cmd(KindWrite, i % 4);
+    end
+    wait_done(400000);
+
+    range_extra_latency = 3000;
+    add_dsm(0, 1, 12, 1, 4 * urand(0, 1023), 0, dsm_slot);
+    cmd_q.push_back(cmds[dsm_slot].c);
+    repeat (20) @(posedge clk);
+    writes_beside_dsm(dsm_slot, 2500);
+    waited = 0;
+    while (cmds[dsm_slot].task_count == 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    writes_beside_dsm(dsm_slot, 2500);
+    wait_done(200000);
+    range_extra_latency = 0;
   endtask
 
   // Namespace 1 has no buffers: its writes wait while namespace 0 goes on
@@ -1551,6 +1685,7 @@ module tb_prp_dma;
     glb_cfg.shared_bufs = 9'(Cfg.NumBufs - 1);
     for (int ns = 0; ns < int'(Ns); ns++) begin
       ns_cfg[ns] = '0;
+      ns_cfg[ns].size_lbas = 48'd1_000_000;
       ns_blocked[ns] = 0;
     end
     for (int t = 0; t < int'(Tags); t++) tag_busy[t] = 0;
@@ -1566,6 +1701,8 @@ module tb_prp_dma;
       end
       "zero_dealloc": test_zero_dealloc();
       "errors": test_errors();
+      "list_error": test_list_error();
+      "dsm_check": test_dsm_check();
       "ns_round_robin": test_ns_round_robin();
       "throughput": test_throughput();
       "admin": test_admin();

@@ -228,6 +228,8 @@ module tb_sq_fetch;
     else return StsInvalidNamespace;
     c = ns_cfg[ns];
     if (!c.enabled) return StsInvalidNamespace;
+    // Namespace Not Ready, DNR clear
+    if (c.slot_floor == 0 && c.slot_cap == 0) return {3'd0, 8'h82};
     if (s.psdt != 0 || s.fuse != 0) return StsInvalidField;
     if (s.opcode inside {8'h01, 8'h02, 8'h08}) begin
       last_lba = 65'({s.cdw11, s.cdw10}) + 65'(s.cdw12[15:0]) + 65'd1;
@@ -483,7 +485,19 @@ module tb_sq_fetch;
     int sent;
     longint due;
     bit errored;
+    int serial;
   } burst_t;
+
+  // Which fetch last read each SQE, and whether that fetch had an error
+  int entry_fetch[longint];
+  bit fetch_errored[int];
+  int fetch_opened[int];
+  int fetch_serial = 0;
+  int error_opened = 0;
+
+  function automatic longint entry_key(int q, int unsigned index);
+    return longint'(q) * 65536 + longint'(index);
+  endfunction
 
   burst_t bursts[$];
   int burst_cap_now;
@@ -522,6 +536,10 @@ module tb_sq_fetch;
           ));
     end
     ar_log.push_back('{q, ptr, n});
+    fetch_serial++;
+    fetch_errored[fetch_serial] = 1'b0;
+    fetch_opened[fetch_serial]  = 0;
+    for (int unsigned i = 0; i < n; i++) entry_fetch[entry_key(q, ptr+i)] = fetch_serial;
     cq_fetched[sq_cqid_m[q]] += n;
     if (check_cq_room && cq_fetched[sq_cqid_m[q]] >
         cq_entries_m[sq_cqid_m[q]] - 1 + cq_consumed_total[sq_cqid_m[q]]) begin
@@ -556,6 +574,7 @@ module tb_sq_fetch;
         b.beats = int'(host_ar.len) + 1;
         b.sent = 0;
         b.errored = 1'b0;
+        b.serial = fetch_serial;
         b.due = cycle + longint'(rnd_range(latency_min, latency_max));
         bursts.push_back(b);
         last_activity = cycle;
@@ -590,6 +609,14 @@ module tb_sq_fetch;
           if (error_lines.exists(line)) begin
             host_r.resp <= 2'b10;
             error_lines.delete(line);
+            // No SQE of a burst with an error may be opened, before or after it
+            if (fetch_opened[bursts[r_current].serial] != 0) begin
+              err($sformatf(
+                  "SQE of fetch %0d opened although the fetch had an error",
+                  bursts[r_current].serial
+                  ));
+            end
+            fetch_errored[bursts[r_current].serial] = 1'b1;
             if (!bursts[r_current].errored) begin
               burst_t marked;
               marked = bursts[r_current];
@@ -635,6 +662,16 @@ module tb_sq_fetch;
       err($sformatf("q%0d cid %h status %h, expected %h", q, o.cid, o.status, st));
     if (o.immediate != (q != 0 && st != StsSuccess)) err($sformatf("q%0d immediate flag wrong", q));
     if (slot_busy[o.slot]) err($sformatf("slot %0d handed out twice", o.slot));
+    if (entry_fetch.exists(entry_key(q, sq_taken_idx[q]))) begin
+      int serial;
+      serial = entry_fetch[entry_key(q, sq_taken_idx[q])];
+      if (fetch_errored[serial]) begin
+        err($sformatf(
+            "q%0d entry %0d opened from fetch %0d, which had an error", q, sq_taken_idx[q], serial
+            ));
+      end
+      fetch_opened[serial]++;
+    end
     slot_busy[o.slot] = 1'b1;
     slot_sqid[o.slot] = q;
     slot_cqid[o.slot] = sq_cqid_m[q];
@@ -1219,6 +1256,100 @@ module tb_sq_fetch;
     ar_log.delete();
   endtask
 
+  // Lets exactly one held slot of queue q go back, the oldest
+  task automatic free_one(int q);
+    free_t keep[$];
+    free_t f;
+    int found;
+    keep  = pending_frees;
+    found = -1;
+    foreach (keep[i]) if (keep[i].sqid == q && found < 0) found = i;
+    if (found < 0) begin
+      err($sformatf("no slot of q%0d to free", q));
+      return;
+    end
+    f = keep[found];
+    keep.delete(found);
+    f.due = cycle;
+    pending_frees.delete();
+    pending_frees.push_back(f);
+    hold_frees = 1'b0;
+    while (pending_frees.size() != 0) @(posedge clk);
+    hold_frees = 1'b1;
+    foreach (keep[i]) pending_frees.push_back(keep[i]);
+  endtask
+
+  // Namespace 1 has neither slot floor nor shared cap. Its commands complete
+  // at once with Namespace Not Ready on a shared slot outside any cap, so the
+  // queue moves on. With the shared pool full such a command waits like any
+  // other SQE without a slot, and goes as soon as one shared slot is freed.
+  task automatic test_not_ready();
+    setup_cq(0, 64);
+    setup_cq(1, 1024);
+    setup_sq(0, 64, 0, 0);
+    for (int q = 1; q <= 3; q++) setup_sq(q, 64, 1, 0);
+    glb_cfg.shared_slots  = 10'd4;
+    glb_cfg.admin_reserve = 10'd1;
+    for (int n = 0; n < NumNs; n++) begin
+      ns_cfg[n].slot_floor = 10'd0;
+      ns_cfg[n].slot_cap   = 10'd0;
+    end
+    ns_cfg[0].slot_floor = 10'd2;
+    ns_cfg[0].slot_cap = 10'd2;
+    ns_cfg[2].slot_floor = 10'd1;
+    hold_frees = 1'b1;
+    wait_quiet(20);
+
+    // Two Not Ready commands between two floor commands, each with a bad
+    // field or range as well, which the namespace check outranks
+    submit(1, make_sqe(8'h02, 32'd2, 0, 0));
+    submit(1, random_sqe(0, 0));
+    begin
+      sqe_t s;
+      s = make_sqe(8'h01, 32'd2, 64'd200_000, 0);
+      s.psdt = 2'd1;
+      submit(1, s);
+    end
+    submit(1, random_sqe(0, 0));
+    wait_quiet();
+    if (sq_opened[1] != 4) err($sformatf("q1 opened %0d, expected 4", sq_opened[1]));
+    check_heads();
+
+    // Two more for namespace 0 over its floor fill the shared pool
+    submit_count(2, 2, 0);
+    wait_quiet();
+    if (sq_opened[2] != 2) err($sformatf("q2 opened %0d, expected 2", sq_opened[2]));
+
+    // Pool full: the Not Ready command and the floor command behind it wait
+    submit(3, make_sqe(8'h00, 32'd2, 0, 0));
+    submit(3, random_sqe(2, 0));
+    wait_quiet();
+    if (sq_opened[3] != 0) err($sformatf("q3 opened %0d with the pool full", sq_opened[3]));
+    check_heads();
+
+    // One shared slot back: the command completes and the queue moves on
+    free_one(2);
+    wait_quiet();
+    if (sq_opened[3] != 2)
+      err($sformatf("q3 opened %0d after a shared free, expected 2", sq_opened[3]));
+    check_heads();
+    check_count(3);
+
+    // An admin command still gets its reserve meanwhile
+    submit(0, make_sqe(8'h06, 0, 0, 0));
+    wait_quiet();
+    if (sq_opened[0] != 1) err("admin command not opened beside a full shared pool");
+
+    hold_frees = 1'b0;
+    for (int i = 0; i < 100; i++) begin
+      int ns;
+      ns = rnd_range(0, 2);
+      submit(rnd_range(1, 3), random_sqe(ns, 10));
+    end
+    wait_quiet();
+    ar_log.delete();
+  endtask
+
   task automatic test_cq_reserve();
     setup_cq(5, 4);
     setup_cq(1, 1024);
@@ -1472,8 +1603,9 @@ module tb_sq_fetch;
     glb_cfg.admin_reserve = 10'd2;
     for (int n = 0; n < 8; n++) begin
       ns_cfg[n].slot_floor = 10'(rnd_range(0, 4));
-      // A namespace with neither floor nor cap could never take a slot
-      ns_cfg[n].slot_cap = 10'(rnd_range(1, 12));
+      // Now and then a namespace with neither floor nor cap, whose commands
+      // complete at once with Namespace Not Ready
+      ns_cfg[n].slot_cap = 10'(rnd_range(0, 12));
       ns_cfg[n].dispatch_weight = 8'(rnd_range(0, 8));
     end
     open_ready_pct = 60;
@@ -1503,8 +1635,8 @@ module tb_sq_fetch;
     for (int q = 0; q <= queues; q++) ring(q, int'(sq_tail_m[q]));
     random_done = 1'b1;
     wait_quiet();
-    // A burst already dropped for want of a slot raises no event for its error beat
-    if (fetch_errors > first_errors || fetch_errors == 0) begin
+    // The error of a burst is known at its first SQE, so every one raises the event
+    if (fetch_errors != first_errors || fetch_errors == 0) begin
       err($sformatf("%0d fetch errors for %0d bursts with an error", fetch_errors, first_errors));
     end
     @(negedge clk);
@@ -1556,6 +1688,7 @@ module tb_sq_fetch;
       "stop": test_stop();
       "doorbell": test_doorbell();
       "fetch_error": test_fetch_error();
+      "not_ready": test_not_ready();
       "drr": test_drr();
       "random": test_random();
       "reset": test_reset();
