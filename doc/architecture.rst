@@ -79,8 +79,9 @@ Units
        overflow store
      - 64-entry overflow store
    * - ``cbg_meta_cache``
-     - 256 KiB, 8-way, 64-byte lines, write-back, 32 MSHRs, way masks per
-       domain
+     - 256 KiB, 8-way, 64-byte lines, write-back, 32 MSHRs, way masks and
+       MSHR caps per domain, write-back requests answered after their DRAM
+       write responses
      - 4,096 x 512 bits data
    * - ``cbg_map_ref``
      - L2P lookups and updates, block-table pin, allocate, decrement and
@@ -140,6 +141,9 @@ by the unit that asked it.
      - Reads and full-line writes of one 64-byte line are performed in the
        order they were accepted over both ports. Responses to different lines
        may come back in any order, and each port has its own response queue.
+       A write-back request covers the data as of its acceptance and is
+       answered after its DRAM write responses, so its answer can follow
+       those of later requests to the same line.
    * - Command accounting
      - ``cmd_open`` reaches ``cbg_cq_post`` before the command is dispatched,
        ``cmd_split`` after the command's last task was created, and one
@@ -176,7 +180,17 @@ commit. A duplicate write instead pins the found block (increments its count)
 and releases the digest, after which it commits. Commit writes the L2P entry,
 receives the old one, and decrements the old block. A decrement that reaches
 zero frees the block: its index entry is deleted if it still names the block,
-and the block goes back on the free ring.
+and the block goes back on the free ring. The task reports its result after
+its last metadata step, so a DRAM error in any of them still turns the result
+into Internal Error.
+
+A FUA write additionally writes back the L2P line of its chunk (``MapL2pSync``)
+right after the L2P update and before the decrement, and reports only after
+DRAM has acknowledged that line. A hit also flushes the back end, as the flash
+write of a miss carries FUA itself. The task leaves its hazard chain at the L2P
+update, so younger tasks of the chunk do not wait for the write-back. A Flush
+is one task without a chunk. It writes back every dirty metadata line
+(``MapSyncAll``), then flushes the back end and reports after both.
 
 A read waits for older writes of its chunk, looks up the L2P entry, reads the
 block from flash into a buffer (or sends zeros), releases the chunk and writes
@@ -285,7 +299,8 @@ Resources and flow control
      - The most flash commands a domain may have outstanding.
    * - MSHRs
      - 32
-     - A cap per domain.
+     - A cap per domain. A domain at its cap parks up to as many misses
+       again, so its hits and other domains' requests pass.
    * - Host reads
      - 64
      - The PRP and data reads of ``cbg_prp_dma``. SQE fetch has its own IDs.

@@ -284,8 +284,11 @@ and the RTL must follow them.
    follow outside the chain, under the same tag. A read leaves the chain when
    its data is in the buffer, or at its L2P lookup when the entry is unmapped
    or zero.
-4. A write that fails with Capacity Exceeded leaves its chain at once without
-   writing the L2P entry, so younger tasks see the data from before it.
+4. A write that fails with Capacity Exceeded waits for its turn in the chain,
+   as a commit does, and leaves it without writing the L2P entry, so younger
+   tasks see the data from before it. The sequencer needs the turn because a
+   leave counts down only younger entries. The same holds for every other
+   failed write (a DMA error, a failed merge read, a DRAM error).
 5. The decrement response carries the block's index location. A block with no
    location goes to the ring at once. Otherwise the freeing task reads the
    entry there, and only if it names the block does it queue for that digest,
@@ -324,7 +327,7 @@ The message model has one domain and one namespace, so tenant isolation is
 not checked. It leaves out all-zero chunks and Write Zeroes (which commit
 like a deallocate with a zero entry), writes with dedup off, flush and FUA,
 media errors and their retries (including the return of a failed write's
-block to the ring), the two-choice buckets, overflow store and table-full
+block to the ring), DRAM error responses, the two-choice buckets, overflow store and table-full
 path of the index (one slot per digest is always free), tag reuse,
 constant-time holds, chunk buffers and the hash farm. Each server operation
 is atomic, and the cache between the servers and DRAM is not modeled. The

@@ -32,7 +32,7 @@ type
     Idle,
     Hash, DigestWait, Lookup, Pin, Verify, Drop,
     Allocate, BackendWrite, Upsert, SetLocation,
-    CommitWait, L2pWrite, Decrement,
+    CommitWait, L2pWrite, Decrement, FailWait,
     FreeRead, FreeDigestWait, FreeDelete, FreePush,
     OldWait, OldLookup, OldRead,
     ReadWait, ReadLookup, ReadData,
@@ -471,6 +471,14 @@ begin
   request[t].data := tasks[t].content;
 end;
 
+rule "failed write leaves its chain"
+  allCreated() & tasks[t].phase = FailWait & headOfChain(t)
+==>
+begin
+  tasks[t].chained := false;
+  retire(t);
+end;
+
 rule "old data lookup"
   allCreated() & tasks[t].phase = OldWait & headOfChain(t)
 ==>
@@ -562,12 +570,12 @@ begin
       request[t].block := rsp.block;
       request[t].data := tasks[t].content;
     elsif op = RingEmpty then
-      -- Capacity Exceeded: the task leaves its chain at once and never commits
+      -- Capacity Exceeded: the task waits for its turn in the chain, as the
+      -- sequencer does, and leaves it without an L2P write
       if tasks[t].digestValid then
         digestRelease(t);
       endif;
-      tasks[t].chained := false;
-      retire(t);
+      tasks[t].phase := FailWait;
     else
       error "unexpected response to allocate";
     endif;
