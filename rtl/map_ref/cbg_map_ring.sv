@@ -114,11 +114,17 @@ module cbg_map_ring
       head <= load_head;
       tail <= load_tail;
       fetch_ptr <= load_head;
-      fetch_drop <= fetch_busy;
+      // A read answered in the load cycle is over; one still out is dropped
+      if (fill_valid) begin
+        fetch_busy <= 1'b0;
+        fetch_drop <= 1'b0;
+      end else begin
+        fetch_drop <= fetch_busy;
+      end
       unpack_left <= '0;
       fifo_wr_ptr <= '0;
       fifo_rd_ptr <= '0;
-      fifo_count <= '0;
+      fifo_count  <= '0;
     end else begin
       if (push_commit) tail <= ring_next(tail, block_t'(1), ring_entries);
       if (pop) head <= ring_next(head, block_t'(1), ring_entries);
