@@ -2,7 +2,7 @@
 # runs past FORMAL_TIMEOUT counts as failed.
 
 BUILD ?= build
-FORMAL_PROOFS := digest ring sq_arb
+FORMAL_PROOFS := digest ring sq_arb chunk_buf axi_mux
 FORMAL_TIMEOUT ?= 300
 SBY ?= sby
 

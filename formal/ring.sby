@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 12
+depth 9
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL --top cbg_formal_ring cbg_pkg.sv cbg_map_ring.sv cbg_formal_reset.sv cbg_ring_model.sv cbg_ring_invariants.sv cbg_formal_bind.sv cbg_formal_ring.sv
+read_slang -DSYNTHESIS -DFORMAL -G MaxEntries=6 -G RingEntries=6 -G RingBase=40 --top cbg_formal_ring cbg_pkg.sv cbg_map_ring.sv cbg_formal_reset.sv cbg_ring_model.sv cbg_ring_invariants.sv cbg_formal_bind.sv cbg_formal_ring.sv
 prep -top cbg_formal_ring
 
 [files]

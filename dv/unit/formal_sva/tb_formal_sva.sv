@@ -1,4 +1,4 @@
-// Random legal traffic for the digest table, free ring and SQ arbiter under their formal checks
+// Random legal traffic for the units with formal proofs, under the same checkers
 module tb_formal_sva;
   import cbg_pkg::*;
 
@@ -198,6 +198,237 @@ module tb_formal_sva;
     );
   end
 
+  // The prefetch waits for a line exactly while the memory has a read to answer
+  logic ring_read_check;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ring_read_check |-> u_ring.fetch_busy == u_ring_model.read_pending)
+  else $error("ring prefetch waits for a line the memory does not owe");
+
+  // ---------------------------------------------------------------------------
+  // Chunk buffer banks
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned BankPorts = CbNumWr + CbNumRd;
+
+  logic                                  bank_wr_valid    [           CbNumWr];
+  logic                                  bank_wr_ready    [           CbNumWr];
+  cb_wr_req_t                            bank_wr          [           CbNumWr];
+  logic                                  bank_rd_valid    [           CbNumRd];
+  logic                                  bank_rd_ready    [           CbNumRd];
+  cb_rd_req_t                            bank_rd          [           CbNumRd];
+  logic                                  bank_rsp_valid   [           CbNumRd];
+  cb_rd_rsp_t                            bank_rsp         [           CbNumRd];
+  logic       [           BankPorts-1:0] bank_port_valid;
+  logic       [           BankPorts-1:0] bank_port_ready;
+  logic       [                     1:0] bank_port_bank   [         BankPorts];
+  logic       [  CbgCfgLayout.NumNs-1:0] bank_ns_ok;
+  logic                                  bank_alloc_ready;
+  buf_id_t                               bank_alloc_id;
+  logic       [CbgCfgLayout.NumBufs-1:0] bank_nonzero;
+  glb_cfg_t                              bank_glb_cfg;
+  ns_cfg_t                               bank_ns_cfg      [CbgCfgLayout.NumNs];
+
+  always_comb begin
+    bank_glb_cfg = '0;
+    for (int ns = 0; ns < int'(CbgCfgLayout.NumNs); ns++) bank_ns_cfg[ns] = '0;
+    for (int port = 0; port < int'(CbNumWr); port++) begin
+      bank_port_valid[port] = bank_wr_valid[port];
+      bank_port_ready[port] = bank_wr_ready[port];
+      bank_port_bank[port]  = bank_wr[port].line[1:0];
+    end
+    for (int port = 0; port < int'(CbNumRd); port++) begin
+      bank_port_valid[CbNumWr+port] = bank_rd_valid[port];
+      bank_port_ready[CbNumWr+port] = bank_rd_ready[port];
+      bank_port_bank[CbNumWr+port]  = bank_rd[port].line[1:0];
+    end
+  end
+
+  cbg_chunk_buf #(
+      .Cfg(CbgCfgLayout)
+  ) u_chunk_buf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .glb_cfg        (bank_glb_cfg),
+      .ns_cfg         (bank_ns_cfg),
+      .buf_ns_ok      (bank_ns_ok),
+      .buf_alloc_valid(1'b0),
+      .buf_alloc_ns   ('0),
+      .buf_alloc_ready(bank_alloc_ready),
+      .buf_alloc_id   (bank_alloc_id),
+      .buf_ref_valid  (1'b0),
+      .buf_ref        ('0),
+      .buf_nonzero    (bank_nonzero),
+      .wr_valid       (bank_wr_valid),
+      .wr_ready       (bank_wr_ready),
+      .wr             (bank_wr),
+      .rd_valid       (bank_rd_valid),
+      .rd_ready       (bank_rd_ready),
+      .rd             (bank_rd),
+      .rd_rsp_valid   (bank_rsp_valid),
+      .rd_rsp         (bank_rsp)
+  );
+
+  cbg_bank_wait_check #(
+      .Ports(BankPorts)
+  ) u_bank_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_valid(bank_port_valid),
+      .port_ready(bank_port_ready),
+      .port_bank (bank_port_bank)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Host AXI mux write order
+  // ---------------------------------------------------------------------------
+
+  logic     [1:0] mux_ar_ready;
+  logic     [1:0] mux_r_valid;
+  haxi_r_t        mux_r;
+  logic     [1:0] mux_aw_valid;
+  logic     [1:0] mux_aw_ready;
+  haxi_aw_t       mux_aw            [2];
+  logic     [1:0] mux_w_valid;
+  logic     [1:0] mux_w_ready;
+  haxi_w_t        mux_w             [2];
+  logic     [1:0] mux_b_valid;
+  haxi_b_t        mux_b;
+  logic           mux_host_ar_valid;
+  haxi_ar_t       mux_host_ar;
+  logic           mux_host_r_ready;
+  logic           mux_host_aw_valid;
+  logic           mux_host_aw_ready;
+  haxi_aw_t       mux_host_aw;
+  logic           mux_host_w_valid;
+  logic           mux_host_w_ready;
+  haxi_w_t        mux_host_w;
+  logic           mux_host_b_ready;
+  haxi_ar_t       mux_idle_ar       [2];
+
+  assign mux_idle_ar[0] = '0;
+  assign mux_idle_ar[1] = '0;
+
+  cbg_host_axi_mux u_mux (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .client_ar_valid(2'b00),
+      .client_ar_ready(mux_ar_ready),
+      .client_ar      (mux_idle_ar),
+      .client_r_valid (mux_r_valid),
+      .client_r_ready (2'b11),
+      .client_r       (mux_r),
+      .client_aw_valid(mux_aw_valid),
+      .client_aw_ready(mux_aw_ready),
+      .client_aw      (mux_aw),
+      .client_w_valid (mux_w_valid),
+      .client_w_ready (mux_w_ready),
+      .client_w       (mux_w),
+      .client_b_valid (mux_b_valid),
+      .client_b_ready (2'b11),
+      .client_b       (mux_b),
+      .host_ar_valid  (mux_host_ar_valid),
+      .host_ar_ready  (1'b1),
+      .host_ar        (mux_host_ar),
+      .host_r_valid   (1'b0),
+      .host_r_ready   (mux_host_r_ready),
+      .host_r         ('0),
+      .host_aw_valid  (mux_host_aw_valid),
+      .host_aw_ready  (mux_host_aw_ready),
+      .host_aw        (mux_host_aw),
+      .host_w_valid   (mux_host_w_valid),
+      .host_w_ready   (mux_host_w_ready),
+      .host_w         (mux_host_w),
+      .host_b_valid   (1'b0),
+      .host_b_ready   (mux_host_b_ready),
+      .host_b         ('0)
+  );
+
+  cbg_axi_mux_check #(
+      .QueueDepth(12)
+  ) u_mux_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .client_aw_valid(mux_aw_valid),
+      .client_aw_ready(mux_aw_ready),
+      .client_aw      (mux_aw),
+      .client_w_valid (mux_w_valid),
+      .client_w_ready (mux_w_ready),
+      .client_w       (mux_w),
+      .host_aw_valid  (mux_host_aw_valid),
+      .host_aw_ready  (mux_host_aw_ready),
+      .host_aw        (mux_host_aw),
+      .host_w_valid   (mux_host_w_valid),
+      .host_w_ready   (mux_host_w_ready),
+      .host_w         (mux_host_w)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SHA dispatcher
+  // ---------------------------------------------------------------------------
+
+  localparam cbg_cfg_t ShaCfg = '{
+      NumEngines: 1,
+      NumBufs: 16,
+      NumTags: 16,
+      NumSlots: 16,
+      NumQueues: 2,
+      NumNs: 8,
+      NumDomains: 4,
+      CacheBytes: 4096,
+      CacheWays: 2,
+      NumMshrs: 2,
+      HostReads: 2,
+      OverflowEntries: 2,
+      MaxBurst: 1,
+      AdminSlots: 1,
+      DramIdW: 2
+  };
+
+  logic     sha_req_valid;
+  logic     sha_req_ready;
+  sha_req_t sha_req;
+  logic     sha_job_valid;
+  logic     sha_job_ready;
+  sha_req_t sha_job;
+  logic     sha_pending;
+  ns_cfg_t  sha_ns_cfg    [     ShaCfg.NumNs];
+  dom_cfg_t sha_dom_cfg   [ShaCfg.NumDomains];
+
+  cbg_sha_dispatch #(
+      .Cfg(ShaCfg)
+  ) u_sha (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(sha_req_valid),
+      .req_ready(sha_req_ready),
+      .req      (sha_req),
+      .job_valid(sha_job_valid),
+      .job_ready(sha_job_ready),
+      .job      (sha_job),
+      .ns_cfg   (sha_ns_cfg),
+      .dom_cfg  (sha_dom_cfg),
+      .pending  (sha_pending)
+  );
+
+  cbg_sha_dispatch_check #(
+      .NumNs     (ShaCfg.NumNs),
+      .NumDomains(ShaCfg.NumDomains),
+      .NumTags   (ShaCfg.NumTags),
+      .WaitW     (8)
+  ) u_sha_check (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(sha_req_valid),
+      .req_ready(sha_req_ready),
+      .req      (sha_req),
+      .job_valid(sha_job_valid),
+      .job_ready(sha_job_ready),
+      .job      (sha_job),
+      .ns_cfg   (sha_ns_cfg),
+      .dom_cfg  (sha_dom_cfg)
+  );
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -311,6 +542,128 @@ module tb_formal_sva;
     end
   endtask
 
+  // Handshakes as seen at the clock edge, for the drivers at the next falling edge
+  logic [BankPorts-1:0] bank_fire_q;
+  logic [          1:0] mux_aw_fire_q;
+  logic [          1:0] mux_w_fire_q;
+
+  always_ff @(posedge clk) begin
+    bank_fire_q   <= bank_port_valid & bank_port_ready;
+    mux_aw_fire_q <= mux_aw_valid & mux_aw_ready;
+    mux_w_fire_q  <= mux_w_valid & mux_w_ready;
+  end
+
+  // A request is held until it is taken
+  int bank_grants;
+  int bank_waits;
+
+  task automatic drive_bank();
+    int focus;
+    focus = pick(4);
+    for (int port = 0; port < int'(BankPorts); port++) begin
+      if (bank_fire_q[port]) bank_grants++;
+      if (u_bank_check.waited[port] >= 4) bank_waits++;
+    end
+    for (int port = 0; port < int'(CbNumWr); port++) begin
+      if (!bank_wr_valid[port] || bank_fire_q[port]) begin
+        bank_wr_valid[port]  = pick(3) != 0;
+        bank_wr[port].buf_id = buf_id_t'(pick(int'(CbgCfgLayout.NumBufs)));
+        bank_wr[port].line   = line_idx_t'(pick(4) == 0 ? pick(64) : 4 * pick(16) + focus);
+        bank_wr[port].data   = {16{$urandom()}};
+      end
+    end
+    for (int port = 0; port < int'(CbNumRd); port++) begin
+      if (!bank_rd_valid[port] || bank_fire_q[CbNumWr+port]) begin
+        bank_rd_valid[port]  = pick(3) != 0;
+        bank_rd[port].buf_id = buf_id_t'(pick(int'(CbgCfgLayout.NumBufs)));
+        bank_rd[port].line   = line_idx_t'(pick(4) == 0 ? pick(64) : 4 * pick(16) + focus);
+      end
+    end
+  endtask
+
+  // Each client sends the beats of its own bursts in its own AW order
+  int mux_bursts;
+  int mux_switches;
+  logic [7:0] mux_lens[2][$];
+  logic [7:0] mux_beat[2];
+  logic mux_last_client;
+
+  task automatic drive_mux();
+    for (int client = 0; client < 2; client++) begin
+      if (mux_aw_fire_q[client]) mux_lens[client].push_back(mux_aw[client].len);
+      if (mux_w_fire_q[client]) begin
+        if (mux_w[client].last) begin
+          void'(mux_lens[client].pop_front());
+          mux_beat[client] = '0;
+          mux_bursts++;
+          if (client[0] != mux_last_client) mux_switches++;
+          mux_last_client = client[0];
+        end else begin
+          mux_beat[client]++;
+        end
+      end
+    end
+
+    mux_host_aw_ready = pick(3) != 0;
+    mux_host_w_ready  = pick(4) != 0;
+    for (int client = 0; client < 2; client++) begin
+      if (!mux_aw_valid[client] || mux_aw_fire_q[client]) begin
+        mux_aw_valid[client] = pick(3) == 0;
+        mux_aw[client] = '0;
+        mux_aw[client].id = haxi_id_t'(pick(128));
+        mux_aw[client].addr = host_addr_t'({$urandom(), $urandom()});
+        mux_aw[client].len = 8'(pick(4));
+      end
+      if (!mux_w_valid[client] || mux_w_fire_q[client]) begin
+        mux_w_valid[client] = mux_lens[client].size() != 0 && pick(5) != 0;
+        mux_w[client].data = {16{$urandom()}};
+        mux_w[client].strb = '1;
+        mux_w[client].last = mux_lens[client].size() != 0 && mux_beat[client] == mux_lens[client][0];
+      end
+    end
+  endtask
+
+  // Tags are reused once their job has been taken
+  logic [ShaCfg.NumTags-1:0] sha_busy;
+  logic sha_push_q;
+  logic sha_take_q;
+  int sha_jobs;
+  int sha_max_wait;
+
+  always_ff @(posedge clk) begin
+    sha_push_q <= sha_req_valid && sha_req_ready;
+    sha_take_q <= sha_job_valid && sha_job_ready;
+  end
+
+  task automatic drive_sha();
+    if (sha_push_q) sha_busy[sha_req.tag[3:0]] = 1'b1;
+    if (sha_take_q) begin
+      sha_busy[sha_job.tag[3:0]] = 1'b0;
+      sha_jobs++;
+    end
+    for (int dom = 0; dom < int'(ShaCfg.NumDomains); dom++) begin
+      if (int'(u_sha_check.dom_wait[dom]) > sha_max_wait)
+        sha_max_wait = int'(u_sha_check.dom_wait[dom]);
+    end
+
+    sha_job_ready = pick(3) != 0;
+    sha_req_valid = 1'b0;
+    sha_req = '0;
+    if (pick(4) != 0) begin
+      int tag;
+      int ns;
+      tag = pick(int'(ShaCfg.NumTags));
+      ns  = pick(4) == 0 ? pick(int'(ShaCfg.NumNs)) : pick(3);
+      if (!sha_busy[tag]) begin
+        sha_req_valid = 1'b1;
+        sha_req.tag = tag_t'(tag);
+        sha_req.ns = ns_t'(ns);
+        sha_req.buf_id = buf_id_t'(pick(256));
+        sha_req.domain = sha_ns_cfg[ns].domain;
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -320,6 +673,7 @@ module tb_formal_sva;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%d", mode_arg)) mode_arg = 0;
     void'($urandom(seed));
+    ring_read_check = test_name == "ring_read";
 
     ring_base = dram_addr_t'(8 * pick(16));
     ring_entries = block_t'(pick(MaxEntries - 3) + 4);
@@ -355,6 +709,44 @@ module tb_formal_sva;
     ring_fill_valid = 1'b0;
     ring_fill_junk = '0;
     arb_enable = 1'b0;
+    for (int port = 0; port < int'(CbNumWr); port++) begin
+      bank_wr_valid[port] = 1'b0;
+      bank_wr[port] = '0;
+    end
+    for (int port = 0; port < int'(CbNumRd); port++) begin
+      bank_rd_valid[port] = 1'b0;
+      bank_rd[port] = '0;
+    end
+    bank_grants = 0;
+    bank_waits  = 0;
+    for (int ns = 0; ns < int'(ShaCfg.NumNs); ns++) begin
+      sha_ns_cfg[ns] = '0;
+      sha_ns_cfg[ns].domain = dom_t'(ns % int'(ShaCfg.NumDomains) == 3 ? 0 : ns % int'(ShaCfg.NumDomains));
+      sha_ns_cfg[ns].sha_weight = 8'(pick(5));
+    end
+    for (int dom = 0; dom < int'(ShaCfg.NumDomains); dom++) begin
+      sha_dom_cfg[dom] = '0;
+      sha_dom_cfg[dom].sha_weight = 8'(pick(5));
+    end
+    sha_busy = '0;
+    sha_req_valid = 1'b0;
+    sha_req = '0;
+    sha_job_ready = 1'b0;
+    sha_jobs = 0;
+    sha_max_wait = 0;
+    mux_aw_valid = '0;
+    mux_w_valid = '0;
+    mux_aw[0] = '0;
+    mux_aw[1] = '0;
+    mux_w[0] = '0;
+    mux_w[1] = '0;
+    mux_beat[0] = '0;
+    mux_beat[1] = '0;
+    mux_host_aw_ready = 1'b0;
+    mux_host_w_ready = 1'b0;
+    mux_bursts = 0;
+    mux_switches = 0;
+    mux_last_client = 1'b0;
     ring_pops = 0;
     ring_loads = 0;
     ring_empty_seen = 0;
@@ -369,8 +761,11 @@ module tb_formal_sva;
           drive_digest(0);
           drive_digest(1);
         end
-        "ring":  drive_ring();
-        "arb":   drive_arb();
+        "ring", "ring_read": drive_ring();
+        "arb": drive_arb();
+        "bank": drive_bank();
+        "mux": drive_mux();
+        "sha": drive_sha();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
       @(posedge clk);
@@ -379,11 +774,12 @@ module tb_formal_sva;
           update_digest(0);
           update_digest(1);
         end
-        "ring": begin
+        "ring", "ring_read": begin
           if (ring_pop) ring_pops++;
           if (ring_load_valid) ring_loads++;
           if (ring_empty && u_ring_model.occupancy == '0) ring_empty_seen++;
         end
+        "bank", "mux", "sha": ;
         default: update_arb();
       endcase
     end
@@ -401,10 +797,23 @@ module tb_formal_sva;
           end
         end
       end
-      "ring": begin
+      "ring", "ring_read": begin
         $display("ring of %0d entries at %0h: %0d pops, %0d loads, empty %0d cycles", ring_entries,
                  ring_base, ring_pops, ring_loads, ring_empty_seen);
         if (ring_pops < 100 || ring_empty_seen == 0) $fatal(1, "ring traffic too thin");
+      end
+      "bank": begin
+        $display("chunk buffer banks: %0d grants, %0d port cycles past 4 refusals", bank_grants,
+                 bank_waits);
+        if (bank_grants < 1000 || bank_waits == 0) $fatal(1, "bank traffic too thin");
+      end
+      "sha": begin
+        $display("SHA dispatcher: %0d jobs, longest domain wait %0d jobs", sha_jobs, sha_max_wait);
+        if (sha_jobs < 1000 || sha_max_wait < 2) $fatal(1, "SHA traffic too thin");
+      end
+      "mux": begin
+        $display("host AXI mux: %0d write bursts, %0d changes of client", mux_bursts, mux_switches);
+        if (mux_bursts < 100 || mux_switches < 20) $fatal(1, "write traffic too thin");
       end
       default: begin
         $display("arbiters: %0d and %0d I/O grants", arb_grants[0], arb_grants[1]);
