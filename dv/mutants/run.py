@@ -159,16 +159,15 @@ class Runner:
         """Build every named testbench from an unchanged copy and run every named test."""
         copy = self.build / "baseline"
         copy_tree(self.root, copy)
-        results = {}
-        for testbench in sorted({row["testbench"] for row in rows}):
+
+        def one_testbench(testbench):
             out = copy / "out" / testbench
             out.mkdir(parents=True, exist_ok=True)
             rc = self.build_tb(copy, testbench, out)
+            results = {}
             for row in rows:
-                if row["testbench"] != testbench:
-                    continue
                 key = (row["testbench"], row["test"], row["seed"])
-                if key in results:
+                if row["testbench"] != testbench or key in results:
                     continue
                 if rc != 0:
                     results[key] = f"build of tb_{testbench} failed"
@@ -178,6 +177,14 @@ class Runner:
                 (test_out / "obj").symlink_to(out / "obj")
                 outcome, reason = self.run_test(copy, row, test_out, test_args(copy, row))
                 results[key] = "" if outcome == "passed" else f"{outcome}: {reason}"
+            return results
+
+        # Testbenches build in parallel, one per job, like the mutants
+        results = {}
+        testbenches = sorted({row["testbench"] for row in rows})
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(self.args.jobs, 1)) as pool:
+            for part in pool.map(one_testbench, testbenches):
+                results.update(part)
         return results
 
     def mutant(self, row):
@@ -308,6 +315,9 @@ def main():
                        if key not in ("killed", "survived"))
     summary = f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived"
     print(summary + (f" ({others})" if others else ""))
+    passed = sum(counts.get(key, 0) for key in ("killed", "waived"))
+    failed = sum(count for key, count in counts.items() if key in FAILING)
+    print(f"{passed} passed, {failed} failed")
 
     ran = sum(counts.get(key, 0) for key in ("killed", "survived", "waived", "timeout", "no-build"))
     if ran == 0:
