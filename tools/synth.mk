@@ -11,14 +11,14 @@ SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 # The macros' Liberty goes last, because the first file read sets the time unit.
 SYNTH_MACRO_LIBS = $(patsubst rtl/common/macros/%.sv,$(ASAP7_LIB_DIR)/%.lib,$(MACRO_MODELS))
 
-SYNTH_SDC ?= syn/constraints.sdc
+SYNTH_SDC ?= syn/constraints.sdc syn/unbuffered_reset.sdc
 SYNTH_THREADS ?= 4
 
 # Synthesis of one top, leaving reports and a one-line summary in the folder.
 # Arguments: top, output folder, parameter overrides, sources (files or .f lists).
 # Loops (WIR-003) and latches (SV-226, SV-227) only warn in synthesis, so they are counted from the log.
 synth_run = rm -rf $(2); mkdir -p $(2); \
-	if TMPDIR=/tmp SYNTH_THREADS=$(SYNTH_THREADS) $(GATESYN) tools/synth.tcl $(1) $(2) $(SYNTH_SDC) \
+	if TMPDIR=/tmp SYNTH_THREADS=$(SYNTH_THREADS) $(GATESYN) tools/synth.tcl $(1) $(2) "$(SYNTH_SDC)" \
 	  "$(3)" "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" "$(4)" > $(2)/synth.log 2>&1; then \
 	  loops=$$(grep -c 'WIR-003' $(2)/synth.log); \
 	  latch_warnings=$$(grep -c -e 'SV-226' -e 'SV-227' $(2)/synth.log); \

@@ -59,9 +59,16 @@ foreach parameter $parameters {
   lappend read_options -parameter $parameter
 }
 read_rtl {*}$read_options {*}[expand_sources $sources]
-read_sdc $sdc_file
+foreach constraints $sdc_file {
+  read_sdc $constraints
+}
 
-synthesize
+# Inner stages guide the equivalence check of the layout's netlist.
+if {[info exists env(SYNTH_STAGES)]} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # Reports
 report_results > $out_dir/results.txt

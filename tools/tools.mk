@@ -1,10 +1,13 @@
 # Commands of the team's simulator and synthesis tool, included by the Makefile
 
-# Simulator: compiles and runs one test. Arguments: file list, top, seed, plusargs.
-# DPI-C code finds libcrypto through -sv_lib.
+# Simulator: compiles and runs one test. Arguments: file list, top, seed,
+# plusargs. DPI-C code finds libcrypto through -sv_lib. sim_random_state gives
+# the options that start one design module from a random two-state value drawn
+# from the seed instead of X. Arguments: seed, module.
 POPPY ?= poppy
 LIBCRYPTO ?= $(basename $(shell $(CC) -print-file-name=libcrypto.so))
 sim_run = $(POPPY) sim -f $(1) -sv_lib $(LIBCRYPTO) --cache $(BUILD)/sim-cache/$(2) --top $(2) --seed $(3) $(4)
+sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
 # Elaboration check of a whole configuration: refuses latches, combinational
 # loops, and undriven or multiply driven nets. Macro models are trusted input.
@@ -14,3 +17,4 @@ elab_run = $(GATESYN) lint --top $(2) --rules chip --no-latches --check-all \
 	$(foreach model,$(3),--ours $(model)) -f $(1)
 
 include tools/synth.mk
+include tools/pnr.mk
