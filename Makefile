@@ -47,6 +47,7 @@ help:
 	@echo "make mutants                          planted faults against their tests"
 	@echo "make model                            protocol models (outside CI)"
 	@echo "make synth                            synthesis (outside CI)"
+	@echo "make pnr                              layout, equivalence and gate-level test (outside CI)"
 
 # Lint: Verilator -Wall and slang on each shipped configuration
 lint: $(foreach config,$(CONFIGS),lint-$(config))
@@ -98,7 +99,9 @@ $(BUILD)/test/%.result: $$(dir $$@)build.stamp
 	  timeout $(TEST_TIMEOUT) $$out/obj/tb_$$tb +test=$$test +seed=$$seed \
 	    +verilator+seed+$$seed $(VERILATOR_RUN_FLAGS) $$args > $$log 2>&1 < /dev/null; rc=$$?; \
 	else \
-	  timeout $(TEST_TIMEOUT) $(call sim_run,$$dir/files.f,tb_$$tb,$$seed,+test=$$test +seed=$$seed $$args) \
+	  random_state=""; \
+	  if [ $$tb = top ]; then random_state="$(call sim_random_state,$$seed,cbg_top)"; fi; \
+	  timeout $(TEST_TIMEOUT) $(call sim_run,$$dir/files.f,tb_$$tb,$$seed,$$random_state +test=$$test +seed=$$seed $$args) \
 	    > $$log 2>&1 < /dev/null; rc=$$?; \
 	fi; \
 	if [ $$rc = 0 ] && grep -qx 'TEST PASSED' $$log; then status=PASS; else status=FAIL; fi; \
@@ -157,9 +160,31 @@ synth-full:
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	@$(call synth_run,cbg_$*,$(BUILD)/syn/$*,Cfg=cbg_pkg::CbgCfgLayout,rtl/cbg_pkg.sv rtl/common/common.f rtl/$*/$*.f)
 
-# Steps that are not set up yet fail rather than pass
+# Layout: every unit in the layout configuration through synthesis, the flow,
+# and the equivalence check of its routed netlist; then the gate-level test of
+# the layout top's synthesized netlist and the summary of the flow's reports
+PNR_UNITS := $(SYNTH_UNITS)
+PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: $(PNR_TARGETS) pnr-gate
+.PRECIOUS: $(BUILD)/pnr/%/syn/netlist.v $(BUILD)/pnr/%/flow.done
+$(BUILD)/pnr/%/syn/netlist.v $(BUILD)/pnr/gate/result.txt: SYNTH_THREADS = $(PNR_CORES)
 pnr:
-	@echo "make $@: this step is not set up yet" >&2; exit 1
+	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j2) $(PNR_TARGETS) pnr-gate || true
+	python3 syn/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
+	@grep -qx PASS $(BUILD)/pnr/gate/result.txt || { echo "make pnr: the gate-level test failed" >&2; exit 1; }
+$(PNR_TARGETS): pnr-%: $(BUILD)/pnr/%/equivalence.txt
+$(BUILD)/pnr/%/syn/netlist.v: rtl/cbg_pkg.sv $$(wildcard rtl/common/*.sv rtl/$$*/*)
+	@$(call pnr_synth_run,cbg_$*,$(@D),Cfg=cbg_pkg::CbgCfgLayout,rtl/cbg_pkg.sv rtl/common/common.f rtl/$*/$*.f)
+	@test -s $@
+$(BUILD)/pnr/%/flow.done: $(BUILD)/pnr/%/syn/netlist.v
+	rm -rf $(@D)/flow
+	$(call pnr_flow_run,$*,cbg_$*,$<,$(@D)/flow) > $(@D)/flow.log 2>&1
+	touch $@
+$(BUILD)/pnr/%/equivalence.txt: $(BUILD)/pnr/%/flow.done
+	@$(call pnr_equivalence_run,cbg_$*,$(@D),Cfg=cbg_pkg::CbgCfgLayout,rtl/cbg_pkg.sv rtl/common/common.f rtl/$*/$*.f)
+pnr-gate: $(BUILD)/pnr/gate/result.txt
+$(BUILD)/pnr/gate/result.txt: $(wildcard rtl/*.sv rtl/*/*.sv dv/gate/* dv/top/* dv/models/*)
+	@$(call pnr_gate_run,$(@D))
 
 clean:
 	rm -rf $(BUILD)

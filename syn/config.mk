@@ -1,0 +1,36 @@
+# Layout of one unit in the layout configuration on ASAP7. DESIGN_NAME,
+# DESIGN_NICKNAME (the unit) and the synthesized netlist come from the Makefile.
+
+export PLATFORM = asap7
+
+export SDC_FILE = $(dir $(DESIGN_CONFIG))constraints.sdc
+
+# RAM macros
+CBG_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+	fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(CBG_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CBG_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners. The macros have one Liberty view, so both corners share it.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Pins on every track, because the units' configuration and table ports run
+# to several thousand bits on small dies
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Repair every failing end, not only the worst ones
+export TNS_END_PERCENT = 100
+
+# Cells, area, slack per corner and unrouted nets for the summary
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_report.tcl
