@@ -580,9 +580,11 @@ Errors
        releases its digest in turn, so every other task continues.
        Controller Fatal Status and the dram_error event follow.
    * - DRAM error response to a line write-back
-     - The line's update is lost in DRAM. Controller Fatal Status and the
-       dram_error event. A FUA write or a Flush whose write-back meets the
-       error completes with Internal Error.
+     - The line's update is lost in DRAM, so the counts, ring entries or L2P
+       entries in that line may be older than the cache had them, and a count
+       there may be too low. Controller Fatal Status and the dram_error event.
+       A FUA write or a Flush whose write-back meets the error completes with
+       Internal Error.
    * - Flash media error
      - Two retries, then Write Fault or Unrecovered Read Error.
    * - Index buckets and overflow store full
@@ -593,8 +595,10 @@ Errors
 After a DRAM error the block table counts, the free ring and the index are no
 longer trusted. Firmware stops fetch, waits for idle and rebuilds them from the
 L2P tables, which stay exact for every chunk whose command completed without
-error. Counts can only be too high, never too low, so no referenced block is
-handed out again before the rebuild.
+error and whose L2P line was not lost by a failed write-back. A read error
+leaves counts too high, never too low. Only a failed write-back can leave a
+count too low, so firmware must not let the block allocate again before the
+rebuild after such an error (fetch stays stopped while CSTS.CFS is set).
 
 Durability
 ----------
@@ -712,12 +716,3 @@ Firmware stops fetch, waits for idle, cleans the cache and reads the ring head
 and tail. After the reset it loads the same head and tail with the ring-load
 register before enabling the controller. The index overflow store is mirrored
 in DRAM, and the block reloads it whenever the controller is enabled.
-
-Not yet built
--------------
-
-The following behaviour is specified above but not yet implemented. Each item
-is also in the known-issues list of the README.
-
-- Durability of the L2P update for FUA writes and Flush (the L2P line must be
-  written back to DRAM before the completion).

@@ -257,24 +257,24 @@ count. Counters reset to 0 and wrap. Writing a low or high word sets that half
 of the counter, which lets firmware clear a counter or preload it, and a
 write wins over a count in the same cycle.
 
-==  ===================
-i   Counter
-==  ===================
-0   chunk_held
-1   msix_sent
-2   block_freed
-3   pin_failed
-4   capacity_exceeded
-5   media_error
-6   media_retry
-7   verify_mismatch
-8   chunk_zero
-9   chunk_duplicate
-10  chunk_unique
-11  cmd_error
-12  cmd_done
-13  held_cycles
-==  ===================
+==  =================  ==========================================================
+i   Counter            Counts
+==  =================  ==========================================================
+0   chunk_held         chunks released by the constant-time hold after a wait
+1   msix_sent          MSI-X requests taken by the PCIe controller
+2   block_freed        blocks returned to the free ring after their count fell to 0
+3   pin_failed         hits whose pin found the block dying or saturated
+4   capacity_exceeded  chunks that found the free ring empty
+5   media_error        flash commands that failed after their two retries
+6   media_retry        flash command retries after a media error
+7   verify_mismatch    verify-mode hits whose compare or verify read failed
+8   chunk_zero         written chunks recorded as zero
+9   chunk_duplicate    written chunks that referenced a stored block
+10  chunk_unique       written chunks stored as a new block
+11  cmd_error          I/O completions with a status other than success
+12  cmd_done           I/O completions
+13  held_cycles        the cycles for which released chunks were held, summed
+==  =================  ==========================================================
 
 The header and the register package name these indices too, from
 ``CBG_STAT_CHUNK_HELD`` (``StatChunkHeld``) to ``CBG_STAT_HELD_CYCLES``

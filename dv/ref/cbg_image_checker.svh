@@ -12,7 +12,9 @@ class cbg_image_checker;
 
   // After a DRAM error response only the weaker rule holds: a count may be
   // too high but never too low, no referenced block is free, and an L2P line
-  // whose write-back failed may hold any content of its history
+  // whose write-back failed may hold any content of its history. A block-table
+  // or ring line whose write-back failed lost its update, so its counts and
+  // ring entries are not checked.
   bit after_dram_error;
 
   // Counts preloaded above the references that the image holds
@@ -102,6 +104,11 @@ class cbg_image_checker;
          ));
   endfunction
 
+  // A line whose write-back DRAM refused
+  function bit lost_line(longint unsigned addr);
+    return dram.write_error_lines.exists(addr & ~64'd63);
+  endfunction
+
   // Reads the image and checks every invariant; settles the reference store
   // to what the image holds
   function void check();
@@ -126,6 +133,10 @@ class cbg_image_checker;
     position = cfg.ring_head;
     while (position != cfg.ring_tail) begin
       longint unsigned block = dram.peek_qword(cfg.ring_base + 8 * position) & 40'hff_ffff_ffff;
+      if (after_dram_error && lost_line(cfg.ring_base + 8 * position)) begin
+        position = (position + 1) % cfg.ring_entries;
+        continue;
+      end
       if (block >= cfg.blk_count)
         fail($sformatf("ring entry %0d holds block %0d past the end", position, block));
       else if (in_ring.exists(block) && !after_dram_error)
@@ -221,6 +232,7 @@ class cbg_image_checker;
       longint unsigned expected = refs.exists(block) ? refs[block] : 0;
       if (count_offset.exists(block)) expected += count_offset[block];
       if (after_dram_error) begin
+        if (lost_line(cfg.blk_table_base + 16 * block)) continue;
         if (counts[block] < expected) begin
           fail($sformatf(
                "block %0d count %0d is below the %0d L2P entries naming it",

@@ -554,8 +554,8 @@ module cbg_backend
     end else begin
       stats <= '0;
       stats.media_retry <= completion_retry;
+      // Verify mismatches are counted by the sequencer, once per chunk
       stats.media_error <= completion_final && media_failed;
-      stats.verify_mismatch <= completion_final && final_result == BeMismatch;
       idle <= context_valid == '0 && !write_busy && !read_busy && !flash_cmd_valid &&
           rsp_count == '0;
     end

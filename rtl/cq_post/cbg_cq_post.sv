@@ -214,19 +214,28 @@ module cbg_cq_post
       .msix_sent(msix_sent)
   );
 
-  // Open slots, from cmd_open to slot_free
+  // Open I/O slots, from cmd_open to slot_free. Admin commands are left out,
+  // because firmware may hold one (an Asynchronous Event Request) through a
+  // controller disable that waits for idle.
+  logic io_open;
+  logic io_free;
+
+  assign io_open = cmd_open_valid && cmd_open_ready && !cmd_open.admin;
+  assign io_free = slot_free_valid && slot_free.sqid != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_count <= '0;
     end else begin
-      open_count <= open_count + (SlotW + 1)'(cmd_open_valid && cmd_open_ready) -
-          (SlotW + 1)'(slot_free_valid);
+      open_count <= open_count + (SlotW + 1)'(io_open) - (SlotW + 1)'(io_free);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cq_idle <= 1'b1;
-    else cq_idle <= open_count == '0 && !queue_busy && !hold_busy && !cmd_open_valid;
+    else
+      cq_idle <= open_count == '0 && !queue_busy && !hold_busy &&
+          !(cmd_open_valid && !cmd_open.admin);
   end
 
   always_comb begin
@@ -242,8 +251,8 @@ module cbg_cq_post
 
 `ifndef SYNTHESIS
   // Slot accounting
-  assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid |-> open_count != '0)
-  else $error("slot freed that was never opened");
+  assert property (@(posedge clk) disable iff (!rst_n) io_free |-> open_count != '0)
+  else $error("I/O slot freed that was never opened");
   assert property (@(posedge clk) disable iff (!rst_n) 32'(open_count) <= Cfg.NumSlots)
   else $error("more open slots than slots");
 `endif
