@@ -12,9 +12,9 @@ class cbg_image_checker;
 
   // After a DRAM error response only the weaker rule holds: a count may be
   // too high but never too low, no referenced block is free, and an L2P line
-  // whose write-back failed may hold any content of its history. A block-table
-  // or ring line whose write-back failed lost its update, so its counts and
-  // ring entries are not checked.
+  // whose write-back failed may hold any content of its history and adds no
+  // reference. A block-table or ring line whose write-back failed lost its
+  // update, so its counts and ring entries are not checked.
   bit after_dram_error;
 
   // Counts preloaded above the references that the image holds
@@ -182,7 +182,8 @@ class cbg_image_checker;
               fail($sformatf("ns %0d chunk %0d maps block %0d past the end", ns, chunk, block));
               continue;
             end
-            refs[block]++;
+            // A lost L2P line may name a block that was freed since
+            if (!(after_dram_error && lost_line(cfg.ns[ns].l2p_base + 8 * chunk))) refs[block]++;
             if (block_domain[block] != cfg.ns[ns].domain) begin
               fail($sformatf(
                    "ns %0d (domain %0d) chunk %0d maps block %0d of domain %0d",
