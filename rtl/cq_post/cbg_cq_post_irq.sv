@@ -128,11 +128,13 @@ module cbg_cq_post_irq
       logic       counting;
       logic       starting;
 
+      // A CQE that arrives in the cycle its vector's request is taken joins
+      // the signalled group rather than starting a new one. Its write
+      // response came two cycles before the take, and the request must cover it.
       assign cleared[entry] = accepted && 32'(request_entry) == entry;
-      assign matching[entry] = arrive_valid && active[entry] && !cleared[entry] &&
-          entry_vector[entry] == arrive_vector;
+      assign matching[entry] = arrive_valid && active[entry] && entry_vector[entry] == arrive_vector;
       assign counting = matching[entry] || (arrive_valid && !any_match && 32'(arrive_cq) == entry);
-      assign starting = counting && (!active[entry] || cleared[entry]);
+      assign starting = counting && !active[entry];
       assign due[entry] = active[entry] && (forced || unsignalled[entry] > 9'(count_limit) ||
           (time_limit != '0 && waited >= time_limit));
 

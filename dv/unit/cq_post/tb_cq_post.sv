@@ -25,6 +25,7 @@ module tb_cq_post;
   int stall_cycles = 0;
   int reset_after = 0;
   bit directed_coalesce = 0;
+  bit ready_after_b = 0;
   bit share_vectors = 1;
   int ct_percent = 0;
   int hold_slack = 6;
@@ -858,6 +859,7 @@ module tb_cq_post;
 
   // Unsignalled CQEs per vector, over every CQ with interrupts that uses it
   pending_cqe_t uncovered[1 << VectorW][$];
+  bit signalled_b[int];
 
   always @(negedge clk) begin
     b_taken <= 1'b0;
@@ -870,7 +872,10 @@ module tb_cq_post;
         if (commands[entry.slot].status != StsSuccess) error_statuses++;
       end
       if (entry.error) b_errors_sent++;
-      else if (cq_irq[entry.q] != 0) uncovered[cq_vector[entry.q]].push_back('{cycle, entry.q});
+      else if (cq_irq[entry.q] != 0) begin
+        uncovered[cq_vector[entry.q]].push_back('{cycle, entry.q});
+        signalled_b[int'(cycle)] = 1;
+      end
     end
   end
 
@@ -1019,9 +1024,12 @@ module tb_cq_post;
     end
   end
 
+  // With ready_after_b, ready also comes exactly two cycles after each write
+  // response that counts, to hit the last response a request still covers
   always @(posedge clk) begin
     #1;
-    msix_ready = coin(msix_ready_percent);
+    msix_ready = coin(msix_ready_percent) || (ready_after_b && signalled_b.exists(int'(cycle) - 2));
+    if (signalled_b.exists(int'(cycle) - 4)) signalled_b.delete(int'(cycle) - 4);
   end
 
   // The smallest count and the shortest nonzero time of the CQs behind a set of CQEs
@@ -1036,7 +1044,9 @@ module tb_cq_post;
     end
   endfunction
 
-  // A CQE counts toward an interrupt only if its write response came three or more edges earlier
+  // A request covers the CQEs whose write response came two or more cycles
+  // before it was taken
+  int edge_takes = 0;
   always @(negedge clk) begin
     if (rst_n && msix_valid && msix_ready) begin
       automatic int v = int'(msix_vector);
@@ -1049,8 +1059,9 @@ module tb_cq_post;
         $error("MSI-X vector %0d that no CQ with interrupts uses", v);
         errors++;
       end else begin
-        while (covered < uncovered[v].size() && uncovered[v][covered].cycle <= int'(cycle) - 3) begin
+        while (covered < uncovered[v].size() && uncovered[v][covered].cycle <= int'(cycle) - 2) begin
           if (covered == 0) oldest = uncovered[v][0].cycle;
+          if (uncovered[v][covered].cycle == int'(cycle) - 2) edge_takes++;
           covered++;
         end
         vector_limits(v, covered, count_limit, time_limit);
@@ -1194,6 +1205,7 @@ module tb_cq_post;
     stall_start = 0;
     stall_cycles = 0;
     directed_coalesce = 0;
+    ready_after_b = 0;
     irq_slack = 400;
     case (test_name)
       "random":  ;
@@ -1208,6 +1220,12 @@ module tb_cq_post;
         ready_percent = 100;
         b_delay_max = 4;
         irq_slack = 16;
+      end
+      "irq_edge": begin
+        ready_after_b = 1;
+        msix_ready_percent = 10;
+        b_delay_max = 3;
+        irq_slack = 1200;
       end
       "b_error": b_error_percent = 5;
       "backpressure": begin
@@ -1341,6 +1359,11 @@ module tb_cq_post;
     end
     if (ct_directed && held_expected == 0) begin
       $error("no chunk was held");
+      errors++;
+    end
+
+    if (ready_after_b && edge_takes < 20) begin
+      $error("only %0d requests were taken two cycles after a write response", edge_takes);
       errors++;
     end
 
