@@ -36,9 +36,8 @@ what is still missing.
      - A per-namespace cap on the shared pool, an admin reserve, drop and
        rewind of an SQE that finds no slot, and fetch gated by CQ space.
      - Unit: ``sq_fetch`` test ``slots`` (floor, cap, admin reserve, drop
-       and rewind with back-off). Not written at the top level: a throttled
-       namespace beside a reader, and an admin
-       command under a full pool.
+       and rewind with back-off). Top level: ``admin_pool_full`` and
+       ``token_buckets`` (throttled namespaces beside a reader).
    * - 3
      - A flood of large writes holds every task tag, and tasks were created
        in dispatch order, so a 4 KiB read waits about 6,000 cycles behind a
@@ -64,8 +63,9 @@ what is still missing.
      - medium
      - A read's lookup waits only for older writes, Write Zeroes and
        deallocates.
-     - Unit: ``inflight`` test ``reads_overlap``. Not written at the top
-       level: concurrent reads of one chunk checked for overlap.
+     - Unit: ``inflight`` test ``reads_overlap``. Top level:
+       ``hot_chunk_reads`` checks the data of concurrent reads of one chunk
+       under overwrites, but not that they overlap.
    * - 6
      - A reset in mid-traffic drops dirty cache lines and leaves the block
        table, maps and free ring torn in DRAM.
@@ -93,8 +93,10 @@ what is still missing.
      - Each chunk is held by the difference of the per-domain running means
        of the digest-to-commit span, seeded by firmware, and unique chunks
        are held instead when verify makes duplicates slower.
-     - Not written: the constant-time target test in trust and verify modes
-       with single- and multi-chunk writes.
+     - ``perf_constant_time`` (trust mode, single-chunk writes) and
+       ``ct_mode_change`` at the top level, ``ct_hold``, ``ct_lists`` and
+       ``ct_random`` in the ``cq_post`` testbench. Verify mode and
+       multi-chunk writes have no top-level test yet.
    * - 9
      - Four namespaces weighted 8:4:2:1 flood unique writes. The queue forms
        at the SHA dispatcher, which served domains only, so namespaces of one
@@ -103,10 +105,9 @@ what is still missing.
      - The SHA dispatcher and the back-end arbiter run deficit round robin
        over domains and then over the namespaces of each domain.
      - Unit: ``sha_farm`` tests ``drr_ns`` and ``drr_domain`` (8:4:2:1,
-       every share within 1%) and ``backend`` test ``weights``. Not written
-       at the top level: the fairness target test with the four namespaces in
-       one
-       domain and in four domains.
+       every share within 1%) and ``backend`` test ``weights``. Top level:
+       ``perf_fairness`` (one domain) and ``perf_fairness_domains`` (four
+       domains).
    * - 10
      - Sixteen domains cannot own disjoint ways of an 8-way cache, and an
        index operation holding two buckets of one set would deadlock if
@@ -141,8 +142,9 @@ what is still missing.
      - high
      - Duplicates that waited for a digest owner form a third class with its
        own running mean, and each class is held by its difference from the
-       slowest class's mean. Specified, not built yet.
-     - Not written: the constant-time test with waited duplicates.
+       slowest class's mean.
+     - ``ct_waited_guess`` at the top level and ``ct_classes`` in the
+       ``inflight`` testbench.
    * - 13
      - Two SQs share a CQ of eight entries. Each passes the CQ room check
        against its own outstanding count, so 16 commands are fetched. The
@@ -170,8 +172,7 @@ what is still missing.
      - Admin commands held by firmware do not count toward the idle flag, and
        firmware can release one through the mailbox without a CQE, which also
        returns its CQ 0 reservation.
-     - Unit: ``cq_post`` test ``discard``. Not written at the top level: an
-       outstanding admin command during controller disable.
+     - Unit: ``cq_post`` test ``discard``. Top level: ``aer_cc_disable``.
    * - 16
      - The block is reset alone while DRAM holds half of a write burst or a
        flash read is outstanding. After reset the next write completes the

@@ -247,8 +247,9 @@ Tests
        commands, media errors (against the flash model's record), verify
        mismatches from corrupted reads, and writes past the last free block.
        Nothing is held without constant-time mode, and msix_sent must equal
-       the requests the host took. The counters cannot be preloaded, so the
-       48-bit carry is not reached.
+       the requests the host took. Last, cmd_done is preloaded just below
+       2^32 and chunk_zero just below 2^48, and two more zero writes must
+       carry the first into its high half and wrap the second.
    * - cache_partition
      - Domain 1 floods 700 unique writes in ways 1 to 7. Namespace 1 (domain
        0, way 0) must then read its chunks without a DRAM read of its L2P

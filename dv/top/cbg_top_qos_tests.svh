@@ -991,6 +991,24 @@
     $display("test: msix_sent reads %0d, the host took %0d requests", end_stats[StatMsixSent],
              msix_total);
     expect_equal("msix_sent", end_stats[StatMsixSent], msix_total);
+
+    // Carries: cmd_done preloaded just below 2^32 carries into its high half,
+    // and chunk_zero preloaded just below 2^48 wraps
+    preload_stat(StatCmdDone, 48'h0000_ffff_ffff);
+    preload_stat(StatChunkZero, 48'hffff_ffff_fffc);
+    env.write_chunks(1, 1, 24, '{'0, '0, '0, '0});
+    env.write_chunks(1, 1, 28, '{'0, '0, '0, '0});
+    env.quiesce_and_check();
+    read_stats(end_stats);
+    expect_equal("cmd_done after the carry", end_stats[StatCmdDone], 48'h0001_0000_0001);
+    expect_equal("chunk_zero after the wrap", end_stats[StatChunkZero], 48'h0000_0000_0004);
+  endtask
+
+  // High half first, then the low word
+  task preload_stat(int unsigned index, logic [47:0] value);
+    env.fw.write(cbg_regs_pkg::CsrStat + 16'(cbg_regs_pkg::StatStride * index) + 4,
+                 {16'h0, value[47:32]});
+    env.fw.write(cbg_regs_pkg::CsrStat + 16'(cbg_regs_pkg::StatStride * index), value[31:0]);
   endtask
 
   // DRAM line reads inside [low, high), seen at the DRAM port
