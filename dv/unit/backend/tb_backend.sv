@@ -622,7 +622,7 @@ module tb_backend;
     repeat (2) @(posedge clk);
     retry_pulses = expected_retries;
     media_error_pulses = expected_media_errors;
-    mismatch_pulses = result_count[BeMismatch];
+    mismatch_pulses = 0;
     rst_n <= 1'b1;
     // The sequencer model requests again from the first cycle after reset
     @(posedge clk);
@@ -747,8 +747,8 @@ module tb_backend;
     if (retry_pulses != expected_retries) begin
       $error("%0d media_retry pulses, expected %0d", retry_pulses, expected_retries);
     end
-    if (mismatch_pulses != result_count[BeMismatch])
-      $error("verify_mismatch pulses do not match results");
+    // The sequencer counts verify mismatches, once per chunk
+    if (mismatch_pulses != 0) $error("%0d verify_mismatch pulses from the back end", mismatch_pulses);
     if (error_percent != 0 && retry_pulses == 0) $error("no retry seen with media errors injected");
     if (measure_write) begin
       $display("write stream: %0d beats in %0d cycles", write_beats,
