@@ -304,6 +304,14 @@ class cbg_scoreboard;
       cbg_pkg::line_t seen_first = host.read_chunk_line(cmd, i, 0);
       store.candidates(cmd.nsid - 1, first_chunk(cmd) + i, cmd.submit_cycle, cmd.complete_cycle,
                        options);
+      // An L2P line whose write-back DRAM refused may hold any older entry,
+      // down to the unmapped one it started with
+      if (dram != null && dram.write_error_lines.exists(
+              (cfg.ns[cmd.nsid-1].l2p_base + 8 * (first_chunk(cmd) + i)) & ~64'd63
+          )) begin
+        store.history_contents(cmd.nsid - 1, first_chunk(cmd) + i, options);
+        options.push_back('0);
+      end
       foreach (options[j]) begin
         if (!matched && content_line(options[j], 0) == seen_first) begin
           matched = 1;
