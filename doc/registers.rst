@@ -220,8 +220,9 @@ level at the end, as long as the level never reached the burst in between.
 The refills walk the namespaces, one per cycle, at the start of every
 256-cycle period, so the refill of namespace n lands n cycles after the
 period starts. The levels are 36 bits wide and are floored at -2^34. The
-eligibility outputs follow a dispatch by two cycles, so a dispatcher that
-sends every cycle can overshoot by one or two commands.
+eligibility outputs follow a dispatch pulse by three cycles. The dispatcher
+picks a namespace again only after that, so a bucket is overshot by at most
+the one command that takes its level below zero.
 
 Queue and midstate tables
 -------------------------

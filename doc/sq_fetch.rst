@@ -257,8 +257,17 @@ empty and whose ``ns_eligible`` and ``cmd_ns_ready`` bits are set. A
 namespace's quantum is its ``dispatch_weight`` (0 counts as 1) in 4 KiB
 units. A Read or Write costs its data rounded up to 4 KiB units, and Flush,
 Write Zeroes and DSM cost one unit. A namespace whose list runs empty loses
-its deficit. The first two entries of every list sit in flops, so one
-namespace can send a command every cycle.
+its deficit. The first two entries of every list sit in flops.
+
+A namespace is picked again only once ``ns_eligible`` can show the
+``dispatch`` pulse of its previous pick, which the token buckets take three
+cycles to do. A per-namespace count of picks not yet seen enforces this, so a
+bucket is overshot by at most the one command that takes its level below
+zero. A namespace that still has deficit and waits only for that count keeps
+its turn, because passing the turn on would cost it a round and even out the
+weights under back-pressure. One namespace therefore gets a command about
+every seven cycles, and no other namespace is dispatched while it waits for
+its turn.
 
 A pick reads the slot RAM, and the command enters a four-entry output FIFO
 two cycles later, with ``domain``, ``lba_fmt``, ``dedup``, ``verify`` and
@@ -270,9 +279,8 @@ pulse follows the ``cmd`` handshake by one cycle with
 
 Note that ``ns_eligible`` and ``cmd_ns_ready`` are looked at when the
 namespace is picked. At most four picked commands wait between the pick and
-the handshake, so a namespace can still receive up to four commands after
-either bit falls, and a command waiting for ``cmd_ready`` holds the ones
-behind it.
+the handshake, from different namespaces or one at a time from the same
+namespace, and a command waiting for ``cmd_ready`` holds the ones behind it.
 
 Counts and events
 -----------------

@@ -1,10 +1,10 @@
 // Namespace dispatcher. Checked I/O commands wait in one linked list per
-// namespace (next pointers in a RAM indexed by slot) and leave by deficit round
-// robin, with each namespace's quantum set by its dispatch weight in 4 KiB
-// units. The first two list entries of every namespace sit in flops so that
-// one namespace can dispatch in back-to-back cycles while the RAM fetches the
-// third. The command fields wait in a slot RAM and the namespace mode bits are
-// sampled when the command leaves.
+// namespace (next pointers in a RAM indexed by slot, the first two entries in
+// flops) and leave by deficit round robin, with each namespace's quantum set
+// by its dispatch weight in 4 KiB units. A namespace is picked again only once
+// ns_eligible shows the dispatch of its previous pick, so a token bucket is
+// overshot by at most one command. The command fields wait in a slot RAM and
+// the namespace mode bits are sampled when the command leaves.
 module cbg_sq_dispatch
   import cbg_pkg::*;
 #(
@@ -37,10 +37,15 @@ module cbg_sq_dispatch
   localparam int unsigned NsIndexWidth = $clog2(NumNs);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned FlightLimit = 1;
+  localparam int unsigned FlightWidth = $clog2(FlightLimit + 1);
+  // The buckets register the pulse, then the level, then ns_eligible
+  localparam int unsigned EligibleLag = 3;
 
   typedef logic [CostWidth-1:0] cost_t;
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [DeficitWidth-1:0] deficit_t;
+  typedef logic [FlightWidth-1:0] flight_t;
 
   typedef struct packed {
     slot_t slot;
@@ -52,12 +57,15 @@ module cbg_sq_dispatch
     logic [31:0] bytes;
   } out_entry_t;
 
-  count_t                         count_q         [NumNs];
-  link_t                          head_q          [NumNs];
-  link_t                          second_q        [NumNs];
-  slot_t                          tail_q          [NumNs];
-  deficit_t                       deficit_q       [NumNs];
-  link_t                          second_eff      [NumNs];
+  count_t                         count_q         [        NumNs];
+  link_t                          head_q          [        NumNs];
+  link_t                          second_q        [        NumNs];
+  slot_t                          tail_q          [        NumNs];
+  deficit_t                       deficit_q       [        NumNs];
+  link_t                          second_eff      [        NumNs];
+  flight_t                        flight_q        [        NumNs];
+  logic       [  EligibleLag-2:0] seen_valid_q;
+  ns_t                            seen_ns_q       [EligibleLag-1];
 
   logic                           link_pending;
   ns_t                            link_ns;
@@ -78,6 +86,8 @@ module cbg_sq_dispatch
   logic                           current_valid_q;
   logic                           room;
   logic                           current_ok;
+  logic                           current_turn;
+  logic       [        NumNs-1:0] unblocked;
   logic                           switch_ns;
   deficit_t                       cand_sum;
   logic                           cand_ok;
@@ -105,10 +115,38 @@ module cbg_sq_dispatch
     end
   end
 
+  // Picks not yet seen by the buckets
+  // A pick counts until ns_eligible can show its dispatch pulse. Without the
+  // limit, the pipeline and output FIFO let six commands past a bucket that
+  // has already run dry, and those bursts also set the tail latency of other
+  // namespaces.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_valid_q <= '0;
+      for (int stage = 0; stage < int'(EligibleLag) - 1; stage++) seen_ns_q[stage] <= '0;
+      for (int n = 0; n < int'(NumNs); n++) flight_q[n] <= '0;
+    end else begin
+      seen_valid_q[0] <= dispatch_valid;
+      seen_ns_q[0]    <= dispatch.ns;
+      for (int stage = 1; stage < int'(EligibleLag) - 1; stage++) begin
+        seen_valid_q[stage] <= seen_valid_q[stage-1];
+        seen_ns_q[stage]    <= seen_ns_q[stage-1];
+      end
+      for (int n = 0; n < int'(NumNs); n++) begin
+        logic pick;
+        logic seen;
+        pick = pop_valid && pop_ns == ns_t'(n);
+        seen = seen_valid_q[EligibleLag-2] && seen_ns_q[EligibleLag-2] == ns_t'(n);
+        flight_q[n] <= flight_q[n] + flight_t'(pick) - flight_t'(seen);
+      end
+    end
+  end
+
   // Deficit round robin
   always_comb begin
     for (int n = 0; n < int'(NumNs); n++) begin
-      eligible[n] = (count_q[n] != '0) && ns_eligible[n] && cmd_ns_ready[n];
+      eligible[n]  = (count_q[n] != '0) && ns_eligible[n] && cmd_ns_ready[n];
+      unblocked[n] = flight_q[n] < flight_t'(FlightLimit);
     end
   end
 
@@ -125,11 +163,16 @@ module cbg_sq_dispatch
       .gnt_index(cand_index)
   );
 
+  // A namespace held back only by its unseen picks keeps its turn, and one
+  // that gets the turn while held back waits for it. Passing the turn on
+  // would cost it a round, so under backpressure every weight would get the
+  // same share.
   assign cand = ns_t'(cand_index);
   assign room = 32'(out_count) + 32'(stage1_valid) + 32'(stage2_valid) < OutDepth;
-  assign current_ok = current_valid_q && eligible[current_q]
+  assign current_turn = current_valid_q && eligible[current_q]
       && (deficit_q[current_q] >= deficit_t'(head_q[current_q].cost));
-  assign switch_ns = room && !current_ok && cand_valid;
+  assign current_ok = current_turn && unblocked[current_q];
+  assign switch_ns = room && !current_turn && cand_valid;
 
   always_comb begin
     logic [7:0] weight;
@@ -139,7 +182,7 @@ module cbg_sq_dispatch
     if (cand_sum < deficit_q[cand]) cand_sum = '1;
   end
 
-  assign cand_ok = cand_sum >= deficit_t'(head_q[cand].cost);
+  assign cand_ok = cand_sum >= deficit_t'(head_q[cand].cost) && unblocked[cand];
   assign pop_valid = room && (current_ok || (switch_ns && cand_ok));
   assign pop_ns = current_ok ? current_q : cand;
 
@@ -316,6 +359,12 @@ module cbg_sq_dispatch
   else $error("cmd changed before cmd_ready");
   assert property (@(posedge clk) disable iff (!rst_n) !pop_valid || count_q[pop_ns] != '0)
   else $error("pop from an empty list");
+  assert property (@(posedge clk) disable iff (!rst_n) !pop_valid
+                   || flight_q[pop_ns] < flight_t'(FlightLimit))
+  else $error("pick beyond the limit of unseen dispatches");
+  assert property (@(posedge clk) disable iff (!rst_n) !seen_valid_q[EligibleLag-2]
+                   || flight_q[seen_ns_q[EligibleLag-2]] != '0)
+  else $error("dispatch seen without a pick");
   assert property (@(posedge clk) disable iff (!rst_n) !link_rd_en || !link_wr_en
                    || link_rd_addr != tail_q[append_ns])
   else $error("link read and write collide");

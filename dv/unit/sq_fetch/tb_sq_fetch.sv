@@ -1522,6 +1522,87 @@ module tb_sq_fetch;
     ar_log.delete();
   endtask
 
+  // Command buckets with the register and level stages of the QoS unit, so
+  // that ns_eligible shows a dispatch pulse three cycles after it
+  localparam int BucketNs = 4;
+  int bucket_burst[BucketNs] = '{2, 4, 1, 0};
+  int bucket_period[BucketNs] = '{64, 128, 32, 0};
+  int bucket_level[BucketNs];
+  int bucket_lowest[BucketNs];
+  int bucket_dry[BucketNs];
+  bit bucket_on = 1'b0;
+  logic bucket_take_q = 1'b0;
+  ns_t bucket_take_ns_q = '0;
+  logic [BucketNs-1:0] bucket_eligible = '1;
+  longint unsigned bucket_cycle = 0;
+
+  always @(posedge clk) begin
+    if (bucket_on) begin
+      bucket_cycle++;
+      for (int n = 0; n < BucketNs; n++) begin
+        int level;
+        if (bucket_period[n] == 0) continue;
+        level = bucket_level[n];
+        if (bucket_cycle % longint'(bucket_period[n]) == 0 && level < bucket_burst[n]) level++;
+        if (bucket_take_q && int'(bucket_take_ns_q) == n) level--;
+        if (level <= 0 && bucket_level[n] > 0) bucket_dry[n]++;
+        if (level < bucket_lowest[n]) bucket_lowest[n] = level;
+        bucket_eligible[n] <= bucket_level[n] > 0;
+        bucket_level[n] = level;
+      end
+      bucket_take_q <= dispatch_valid;
+      bucket_take_ns_q <= dispatch.ns;
+    end
+  end
+
+  task automatic test_buckets();
+    setup_cq(1, 4096);
+    for (int q = 1; q <= BucketNs; q++) begin
+      setup_cq(q + 1, 1024);
+      setup_sq(q, 256, q + 1, 0);
+    end
+    for (int n = 0; n < BucketNs; n++) begin
+      ns_cfg[n].lba_fmt = LbaFmt4k;
+      ns_cfg[n].slot_floor = 10'd200;
+      ns_cfg[n].slot_cap = 10'd0;
+      bucket_level[n] = bucket_burst[n];
+      bucket_lowest[n] = bucket_burst[n];
+      bucket_dry[n] = 0;
+    end
+    glb_cfg.shared_slots = 10'd0;
+    cmd_ready_pct = seed % 2 == 0 ? 100 : 60;
+    free_delay_max = 20;
+    latency_max = 20;
+    wait_quiet(20);
+    @(negedge clk);
+    bucket_on = 1'b1;
+    for (int i = 0; i < 12000; i++) begin
+      for (int q = 1; q <= BucketNs; q++) begin
+        if (ring_distance(sq_taken_idx[q], sq_tail_m[q], sq_entries[q]) < 64) begin
+          submit(q, make_sqe(8'h02, 32'(q), longint'(rnd_range(0, 1000)), 0));
+        end
+      end
+      @(negedge clk);
+      ns_eligible[BucketNs-1:0] = bucket_eligible;
+    end
+    bucket_on = 1'b0;
+    @(negedge clk);
+    ns_eligible = '1;
+
+    // A dispatch goes out only above zero, and the lag lets two more follow
+    for (int n = 0; n < BucketNs; n++) begin
+      if (bucket_period[n] == 0) continue;
+      $display("ns %0d: bucket ran dry %0d times, lowest level %0d", n, bucket_dry[n],
+               bucket_lowest[n]);
+      if (bucket_dry[n] < 10)
+        err($sformatf("ns %0d bucket ran dry only %0d times", n, bucket_dry[n]));
+      if (bucket_lowest[n] < -2) begin
+        err($sformatf("ns %0d bucket fell to %0d, more than two commands over", n, bucket_lowest[n]
+            ));
+      end
+    end
+  endtask
+
   // Forgets everything the unit held, as its reset does
   task automatic reset_model();
     for (int q = 0; q < NumQueues; q++) begin
@@ -1690,6 +1771,7 @@ module tb_sq_fetch;
       "fetch_error": test_fetch_error();
       "not_ready": test_not_ready();
       "drr": test_drr();
+      "buckets": test_buckets();
       "random": test_random();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", test_name);
