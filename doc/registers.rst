@@ -221,8 +221,8 @@ The refills walk the namespaces, one per cycle, at the start of every
 256-cycle period, so the refill of namespace n lands n cycles after the
 period starts. The levels are 36 bits wide and are floored at -2^34. The
 eligibility outputs follow a dispatch pulse by three cycles. The dispatcher
-picks a namespace again only after that, so a bucket is overshot by at most
-the one command that takes its level below zero.
+keeps at most two picks of a namespace that the outputs do not show yet, so a
+bucket is overshot by at most two commands.
 
 Queue and midstate tables
 -------------------------

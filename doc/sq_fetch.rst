@@ -259,15 +259,16 @@ units. A Read or Write costs its data rounded up to 4 KiB units, and Flush,
 Write Zeroes and DSM cost one unit. A namespace whose list runs empty loses
 its deficit. The first two entries of every list sit in flops.
 
-A namespace is picked again only once ``ns_eligible`` can show the
-``dispatch`` pulse of its previous pick, which the token buckets take three
-cycles to do. A per-namespace count of picks not yet seen enforces this, so a
-bucket is overshot by at most the one command that takes its level below
-zero. A namespace that still has deficit and waits only for that count keeps
-its turn, because passing the turn on would cost it a round and even out the
-weights under back-pressure. One namespace therefore gets a command about
-every seven cycles, and no other namespace is dispatched while it waits for
-its turn.
+A namespace may have at most two picks whose ``dispatch`` pulse
+``ns_eligible`` does not show yet, which the token buckets take three cycles
+to do after the pulse. A per-namespace count of such picks enforces this, so
+a bucket is overshot by at most two commands. A namespace that still has
+deficit and waits only for that count keeps its turn, because passing the
+turn on would cost it a round and even out the weights under back-pressure.
+One namespace therefore gets two commands about every seven cycles, and no
+other namespace is dispatched while it waits for its turn. A limit of one
+pick halved that rate and let a flood's turns lengthen the tail latency of
+other namespaces' reads past the isolation target.
 
 A pick reads the slot RAM, and the command enters a four-entry output FIFO
 two cycles later, with ``domain``, ``lba_fmt``, ``dedup``, ``verify`` and

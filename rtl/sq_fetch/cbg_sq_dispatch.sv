@@ -1,9 +1,9 @@
 // Namespace dispatcher. Checked I/O commands wait in one linked list per
 // namespace (next pointers in a RAM indexed by slot, the first two entries in
 // flops) and leave by deficit round robin, with each namespace's quantum set
-// by its dispatch weight in 4 KiB units. A namespace is picked again only once
-// ns_eligible shows the dispatch of its previous pick, so a token bucket is
-// overshot by at most one command. The command fields wait in a slot RAM and
+// by its dispatch weight in 4 KiB units. A namespace has at most two picks
+// that ns_eligible does not show yet, so a token bucket is overshot by at
+// most two commands. The command fields wait in a slot RAM and
 // the namespace mode bits are sampled when the command leaves.
 module cbg_sq_dispatch
   import cbg_pkg::*;
@@ -37,7 +37,7 @@ module cbg_sq_dispatch
   localparam int unsigned NsIndexWidth = $clog2(NumNs);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
-  localparam int unsigned FlightLimit = 1;
+  localparam int unsigned FlightLimit = 2;
   localparam int unsigned FlightWidth = $clog2(FlightLimit + 1);
   // The buckets register the pulse, then the level, then ns_eligible
   localparam int unsigned EligibleLag = 3;
@@ -119,7 +119,8 @@ module cbg_sq_dispatch
   // A pick counts until ns_eligible can show its dispatch pulse. Without the
   // limit, the pipeline and output FIFO let six commands past a bucket that
   // has already run dry, and those bursts also set the tail latency of other
-  // namespaces.
+  // namespaces. A limit of one would hold the turn too long and lengthen the
+  // tail latency of other namespaces instead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_valid_q <= '0;
