@@ -184,7 +184,11 @@ class cbg_image_checker;
             end
             // A lost L2P line may name a block that was freed since
             if (!(after_dram_error && lost_line(cfg.ns[ns].l2p_base + 8 * chunk))) refs[block]++;
-            if (block_domain[block] != cfg.ns[ns].domain) begin
+            if (block_domain[block] != cfg.ns[ns].domain && !(after_dram_error && (lost_line(
+                    cfg.ns[ns].l2p_base + 8 * chunk
+                ) || lost_line(
+                    cfg.blk_table_base + 16 * block
+                )))) begin
               fail($sformatf(
                    "ns %0d (domain %0d) chunk %0d maps block %0d of domain %0d",
                    ns,
