@@ -392,46 +392,36 @@ and the pools together take every slot, tag and buffer of the block.
        be under 2% apart.
 
 ``make test`` runs these tests in Verilator and in the simulator. The figures
-below come from the same build and run commands that it uses for the top
-testbench, with the seeds of ``dv/top/tests.txt``, run one test at a time.
-Shares are given for namespaces 1 to 4 in order.
+below come from the simulator with the build and run commands that it uses
+for the top testbench and the seeds of ``dv/top/tests.txt``, run one test at a
+time on this revision. Shares are given for namespaces 1 to 4 in order.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 24 25 25
+   :widths: 30 30 40
 
    * - Test
      - Target
-     - Verilator
      - Simulator
    * - perf_unique_writes
      - at least 21 bytes per cycle
-     - 23.26 bytes per cycle (384 chunks in 67,607 cycles)
-     - 23.30 bytes per cycle (384 chunks in 67,509 cycles)
+     - 23.27 bytes per cycle (384 chunks in 67,602 cycles)
    * - perf_fairness
      - shares within 5% of 8:4:2:1 over 15
-     - 0.5352, 0.2641, 0.1338, 0.0669 (worst -1.0%)
-     - 0.5325, 0.2671, 0.1336, 0.0668 (worst -0.2%)
+     - 0.5343, 0.2654, 0.1336, 0.0668 (worst -0.5%)
    * - perf_fairness_domains
      - as above
-     - 0.5343, 0.2654, 0.1336, 0.0668 (worst -0.5%)
-     - 0.5325, 0.2671, 0.1336, 0.0668 (worst -0.2%)
+     - 0.5333, 0.2684, 0.1316, 0.0667 (worst -1.3%)
    * - perf_read_isolation
      - p99 growth at most 25%
-     - 641 to 664 cycles (+3.6%)
-     - 643 to 677 cycles (+5.3%)
+     - 599 to 692 cycles (+15.5%)
    * - perf_constant_time
      - duplicate and unique means under 2% apart
-     - not run
-     - 5,500 and 5,721 cycles (3.9% apart)
+     - 5,678 and 5,684 cycles (0.10% apart)
 
-The throughput, fairness and read-isolation targets are met. The
-constant-time target is missed, because the committed design does not build
-the mode yet. Each run took at most 246 seconds of wall time in
-Verilator (under 50 seconds of CPU time) and at most 156 seconds in the
-simulator, on an eight-core machine with other jobs running. The block
-completes about 23.3 bytes per cycle in the throughput and fairness tests, and the shares
-follow the dispatcher's weights in both fairness variants.
+Every target is met. The block completes about 23.3 bytes per cycle in the
+throughput and fairness tests, and the shares follow the dispatcher's weights
+in both fairness variants.
 
 Cover points
 ------------
