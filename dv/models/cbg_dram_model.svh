@@ -87,6 +87,11 @@ class cbg_dram_model;
   endfunction
 
   // Backdoor
+  // The 64-byte line holding addr had a write refused, so its update is lost
+  function bit write_lost(longint unsigned addr);
+    return write_error_lines.exists(addr & ~64'd63);
+  endfunction
+
   function logic [255:0] peek_word(longint unsigned addr);
     longint unsigned index = addr >> 5;
     return words.exists(index) ? words[index] : '0;

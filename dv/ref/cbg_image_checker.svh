@@ -104,11 +104,6 @@ class cbg_image_checker;
          ));
   endfunction
 
-  // A line whose write-back DRAM refused
-  function bit lost_line(longint unsigned addr);
-    return dram.write_error_lines.exists(addr & ~64'd63);
-  endfunction
-
   // Reads the image and checks every invariant; settles the reference store
   // to what the image holds
   function void check();
@@ -133,7 +128,7 @@ class cbg_image_checker;
     position = cfg.ring_head;
     while (position != cfg.ring_tail) begin
       longint unsigned block = dram.peek_qword(cfg.ring_base + 8 * position) & 40'hff_ffff_ffff;
-      if (after_dram_error && lost_line(cfg.ring_base + 8 * position)) begin
+      if (after_dram_error && dram.write_lost(cfg.ring_base + 8 * position)) begin
         position = (position + 1) % cfg.ring_entries;
         continue;
       end
@@ -165,9 +160,7 @@ class cbg_image_checker;
         content_t actual;
         bit matched = 0;
         store.candidates(ns, chunk, tb_cycle, tb_cycle, options);
-        if (after_dram_error && dram.write_error_lines.exists(
-                (cfg.ns[ns].l2p_base + 8 * chunk) & ~64'd63
-            )) begin
+        if (after_dram_error && dram.write_lost(cfg.ns[ns].l2p_base + 8 * chunk)) begin
           store.history_contents(ns, chunk, options);
         end
         case (entry[41:40])
@@ -183,12 +176,10 @@ class cbg_image_checker;
               continue;
             end
             // A lost L2P line may name a block that was freed since
-            if (!(after_dram_error && lost_line(cfg.ns[ns].l2p_base + 8 * chunk))) refs[block]++;
-            if (block_domain[block] != cfg.ns[ns].domain && !(after_dram_error && (lost_line(
-                    cfg.ns[ns].l2p_base + 8 * chunk
-                ) || lost_line(
-                    cfg.blk_table_base + 16 * block
-                )))) begin
+            if (!(after_dram_error && dram.write_lost(cfg.ns[ns].l2p_base + 8 * chunk))) refs[block]++;
+            if (block_domain[block] != cfg.ns[ns].domain && !(after_dram_error &&
+                (dram.write_lost(cfg.ns[ns].l2p_base + 8 * chunk) ||
+                 dram.write_lost(cfg.blk_table_base + 16 * block)))) begin
               fail($sformatf(
                    "ns %0d (domain %0d) chunk %0d maps block %0d of domain %0d",
                    ns,
@@ -237,7 +228,7 @@ class cbg_image_checker;
       longint unsigned expected = refs.exists(block) ? refs[block] : 0;
       if (count_offset.exists(block)) expected += count_offset[block];
       if (after_dram_error) begin
-        if (lost_line(cfg.blk_table_base + 16 * block)) continue;
+        if (dram.write_lost(cfg.blk_table_base + 16 * block)) continue;
         if (counts[block] < expected) begin
           fail($sformatf(
                "block %0d count %0d is below the %0d L2P entries naming it",

@@ -306,9 +306,7 @@ class cbg_scoreboard;
                        options);
       // An L2P line whose write-back DRAM refused may hold any older entry,
       // down to the unmapped one it started with
-      if (dram != null && dram.write_error_lines.exists(
-              (cfg.ns[cmd.nsid-1].l2p_base + 8 * (first_chunk(cmd) + i)) & ~64'd63
-          )) begin
+      if (dram != null && dram.write_lost(cfg.ns[cmd.nsid-1].l2p_base + 8 * (first_chunk(cmd) + i))) begin
         store.history_contents(cmd.nsid - 1, first_chunk(cmd) + i, options);
         options.push_back('0);
       end
