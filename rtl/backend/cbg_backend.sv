@@ -82,7 +82,6 @@ module cbg_backend
   logic         [Contexts-1:0] context_fua;
   sector_mask_t                context_sectors [Contexts];
   logic         [         1:0] context_attempts[Contexts];
-  context_t                    context_next    [Contexts];
 
   logic                        free_any;
   context_t                    free_index;
@@ -110,76 +109,15 @@ module cbg_backend
   // Namespace queues and the deficit round robin
   // ---------------------------------------------------------------------------
 
-  context_t                   ns_head        [     NumNs];
-  context_t                   ns_tail        [     NumNs];
-  logic     [QueueCountW-1:0] ns_count       [     NumNs];
-  dom_t                       ns_domain      [     NumNs];
-  logic     [QueueCountW-1:0] outstanding    [NumDomains];
+  logic                    push_queue;
+  logic     [NsIndexW-1:0] push_ns;
+  logic                    queue_valid;
+  context_t                queue_context;
+  logic                    queue_take;
 
-  logic                       push_queue;
-  logic     [ NumDomains-1:0] domain_ready;
-  logic     [      NumNs-1:0] ns_ready;
-  dom_t                       current_domain;
-  logic     [            7:0] domain_left;
-  logic     [   NsIndexW-1:0] current_ns     [NumDomains];
-  logic     [            7:0] ns_left        [NumDomains];
-  logic                       domain_stay;
-  logic                       ns_stay;
-  dom_t                       chosen_domain;
-  logic     [   NsIndexW-1:0] chosen_ns;
-  logic                       queue_valid;
-  context_t                   queue_context;
-  logic                       queue_take;
-
-  // First set bit after start, wrapping round to start itself last
-  function automatic logic [NsIndexW-1:0] next_after_ns(input logic [NumNs-1:0] ready,
-                                                        input logic [NsIndexW-1:0] start);
-    logic [ 2*NumNs-1:0] doubled;
-    logic [NsIndexW-1:0] result;
-    doubled = {ready, ready} >> (start + 1'b1);
-    result  = start;
-    for (int index = NumNs - 1; index >= 0; index--) begin
-      if (doubled[index]) result = NsIndexW'(index) + start + 1'b1;
-    end
-    return result;
-  endfunction
-
-  function automatic dom_t next_after_domain(input logic [NumDomains-1:0] ready, input dom_t start);
-    logic [2*NumDomains-1:0] doubled;
-    dom_t result;
-    doubled = {ready, ready} >> (start + 1'b1);
-    result  = start;
-    for (int index = NumDomains - 1; index >= 0; index--) begin
-      if (doubled[index]) result = dom_t'(index) + start + 1'b1;
-    end
-    return result;
-  endfunction
+  assign push_ns = req.ns;
 
   assign push_queue = accept && req.op != BeZeroFill;
-
-  always_comb begin
-    domain_ready = '0;
-    for (int domain = 0; domain < NumDomains; domain++) begin
-      logic credit_ok;
-      credit_ok = dom_cfg[domain].backend_credits == '0 ||
-          32'(outstanding[domain]) < 32'(dom_cfg[domain].backend_credits);
-      for (int ns = 0; ns < NumNs; ns++) begin
-        if (ns_count[ns] != '0 && ns_domain[ns] == dom_t'(domain) && credit_ok) begin
-          domain_ready[domain] = 1'b1;
-        end
-      end
-    end
-    domain_stay   = domain_ready[current_domain] && domain_left != '0;
-    chosen_domain = domain_stay ? current_domain : next_after_domain(domain_ready, current_domain);
-    for (int ns = 0; ns < NumNs; ns++) begin
-      ns_ready[ns] = ns_count[ns] != '0 && ns_domain[ns] == chosen_domain;
-    end
-    ns_stay = ns_ready[current_ns[chosen_domain]] && ns_left[chosen_domain] != '0;
-    chosen_ns = ns_stay ? current_ns[chosen_domain] :
-        next_after_ns(ns_ready, current_ns[chosen_domain]);
-    queue_valid = domain_ready != '0;
-    queue_context = ns_head[chosen_ns];
-  end
 
   // ---------------------------------------------------------------------------
   // Command issue, retries first
@@ -444,12 +382,31 @@ module cbg_backend
   assign release_valid = rsp_push;
   assign release_index = completion_final ? completion_context : zero_done_context;
 
+  // Queues and credits, which are released at the final completion
+  cbg_backend_dispatch #(
+      .NumNs     (NumNs),
+      .NumDomains(NumDomains),
+      .Contexts  (Contexts)
+  ) u_dispatch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ns_cfg        (ns_cfg),
+      .dom_cfg       (dom_cfg),
+      .push_valid    (push_queue),
+      .push_ns       (push_ns),
+      .push_domain   (req.domain),
+      .push_context  (free_index),
+      .queue_valid   (queue_valid),
+      .queue_context (queue_context),
+      .queue_take    (queue_take),
+      .take_domain   (context_domain[queue_context]),
+      .release_valid (completion_final && context_op[completion_context] != BeZeroFill),
+      .release_domain(context_domain[completion_context])
+  );
+
   // ---------------------------------------------------------------------------
   // State updates
   // ---------------------------------------------------------------------------
-
-  logic [NsIndexW-1:0] push_ns;
-  assign push_ns = req.ns;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,21 +421,7 @@ module cbg_backend
         context_domain[index]   <= '0;
         context_sectors[index]  <= '0;
         context_attempts[index] <= '0;
-        context_next[index]     <= '0;
       end
-      for (int ns = 0; ns < NumNs; ns++) begin
-        ns_head[ns]   <= '0;
-        ns_tail[ns]   <= '0;
-        ns_count[ns]  <= '0;
-        ns_domain[ns] <= '0;
-      end
-      for (int domain = 0; domain < NumDomains; domain++) begin
-        outstanding[domain] <= '0;
-        current_ns[domain]  <= '0;
-        ns_left[domain]     <= '0;
-      end
-      current_domain <= '0;
-      domain_left    <= '0;
     end else begin
       // New request
       if (accept) begin
@@ -494,51 +437,7 @@ module cbg_backend
         context_attempts[free_index] <= '0;
       end
 
-      // Queue push and pop, which may meet on one namespace
-      for (int ns = 0; ns < NumNs; ns++) begin
-        logic push_here;
-        logic pop_here;
-        push_here = push_queue && push_ns == NsIndexW'(ns);
-        pop_here  = queue_take && chosen_ns == NsIndexW'(ns);
-        if (push_here) begin
-          ns_tail[ns]   <= free_index;
-          ns_domain[ns] <= req.domain;
-          if (ns_count[ns] != '0) context_next[ns_tail[ns]] <= free_index;
-        end
-        if (pop_here) begin
-          ns_head[ns] <= (ns_count[ns] == QueueCountW'(1)) ? free_index : context_next[ns_head[ns]];
-        end else if (push_here && ns_count[ns] == '0) begin
-          ns_head[ns] <= free_index;
-        end
-        ns_count[ns] <= ns_count[ns] + QueueCountW'(push_here) - QueueCountW'(pop_here);
-      end
-
-      // Round-robin state
-      if (queue_take) begin
-        if (domain_stay) begin
-          domain_left <= domain_left - 1'b1;
-        end else begin
-          current_domain <= chosen_domain;
-          domain_left <= (dom_cfg[chosen_domain].backend_weight == '0) ? 8'd0 :
-              dom_cfg[chosen_domain].backend_weight - 1'b1;
-        end
-        if (ns_stay) begin
-          ns_left[chosen_domain] <= ns_left[chosen_domain] - 1'b1;
-        end else begin
-          current_ns[chosen_domain] <= chosen_ns;
-          ns_left[chosen_domain] <= (ns_cfg[chosen_ns].backend_weight == '0) ? 8'd0 :
-              ns_cfg[chosen_ns].backend_weight - 1'b1;
-        end
-      end
       if (retry_take || queue_take) context_issued[issue_context] <= 1'b1;
-
-      // Credits are held from the first issue to the final completion
-      for (int domain = 0; domain < NumDomains; domain++) begin
-        outstanding[domain] <= outstanding[domain] +
-            QueueCountW'(queue_take && context_domain[queue_context] == dom_t'(domain)) -
-            QueueCountW'(completion_final && context_op[completion_context] != BeZeroFill &&
-                    context_domain[completion_context] == dom_t'(domain));
-      end
 
       if (completion_retry) begin
         context_attempts[completion_context] <= context_attempts[completion_context] + 1'b1;
@@ -587,12 +486,6 @@ module cbg_backend
       completion_valid |-> context_valid[completion_context] && context_issued[completion_context])
   else $error("flash completion for a tag with no command");
 
-  // Credits
-  for (genvar domain = 0; domain < NumDomains; domain++) begin : g_credit_checks
-    assert property (@(posedge clk) disable iff (!rst_n)
-        dom_cfg[domain].backend_credits != '0 |-> 32'(outstanding[domain]) <= 32'(dom_cfg[domain].backend_credits))
-    else $error("domain over its back-end credits");
-  end
 `endif
 
 endmodule

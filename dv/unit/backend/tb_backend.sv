@@ -595,8 +595,8 @@ module tb_backend;
       end
       if (flush_only) begin
         // Picks made while both namespace queues held work
-        if (dut.queue_take && dut.ns_count[0] != 0 && dut.ns_count[1] != 0) begin
-          contested_issues[dut.chosen_domain]++;
+        if (dut.queue_take && dut.u_dispatch.ns_count[0] != 0 && dut.u_dispatch.ns_count[1] != 0) begin
+          contested_issues[dut.u_dispatch.chosen_domain]++;
         end
       end
       if (stats.media_retry) retry_pulses++;
