@@ -5,7 +5,8 @@ module cbg_formal_sha_dispatch
     parameter int unsigned NumNs = 4,
     parameter int unsigned NumDomains = 3,
     parameter int unsigned NumTags = 3,
-    parameter int BoundAdjust = 0
+    parameter int BoundAdjust = 0,
+    parameter bit CoverBounds = 1'b0
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -106,5 +107,57 @@ module cbg_formal_sha_dispatch
       .ns_cfg   (ns_cfg),
       .dom_cfg  (dom_cfg)
   );
+
+  // Induction invariants
+  cbg_sha_dispatch_invariants #(
+      .NumNs     (NumNs),
+      .NumDomains(NumDomains),
+      .NumTags   (NumTags)
+  ) u_invariants (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ns_cfg        (ns_cfg),
+      .dom_cfg       (dom_cfg),
+      .dom_ptr       (u_dut.dom_ptr_q),
+      .dom_left      (u_dut.dom_left_q),
+      .ns_ptr        (u_dut.ns_ptr_q),
+      .ns_left       (u_dut.ns_left_q),
+      .count         (u_dut.count_q),
+      .ns_waiting    (u_dut.ns_waiting_q),
+      .ns_domain     (u_dut.ns_domain_q),
+      .head          (u_dut.head_q),
+      .tail          (u_dut.tail_q),
+      .read_valid    (u_dut.read_valid_q),
+      .deliver_valid (u_dut.deliver_valid_q),
+      .job_valid     (u_dut.job_valid_q),
+      .read_ns       (u_dut.read_ns_q),
+      .deliver_ns    (u_dut.deliver_ns_q),
+      .read_domain   (u_dut.read_domain_q),
+      .deliver_domain(u_dut.deliver_domain_q),
+      .read_tag      (u_dut.read_tag_q),
+      .deliver_tag   (u_dut.deliver_tag_q),
+      .read_follow   (u_dut.read_follow_q),
+      .deliver_follow(u_dut.deliver_follow_q),
+      .job           (u_dut.job_q),
+      .next_mem      (u_dut.u_next_ram.g_flops.memory),
+      .next_read     (u_dut.next_tag),
+      .buf_mem       (u_dut.u_buf_ram.g_flops.memory),
+      .buf_read      (u_dut.buf_data),
+      .busy          (u_check.busy),
+      .tag_ns        (u_check.tag_ns),
+      .tag_buf       (u_check.tag_buf),
+      .dom_wait      (u_check.dom_wait),
+      .ns_wait       (u_check.ns_wait)
+  );
+
+  // Every wait reaches its bound, so a bound one lower fails
+  if (CoverBounds) begin : g_cover
+    for (genvar dom = 0; dom < NumDomains; dom++) begin : g_dom
+      cover property (@(posedge clk) rst_n && u_check.dom_wait[dom] == u_check.dom_bound[dom]);
+    end
+    for (genvar ns = 0; ns < NumNs; ns++) begin : g_ns
+      cover property (@(posedge clk) rst_n && u_check.ns_wait[ns] == u_check.ns_bound[ns]);
+    end
+  end
 
 endmodule

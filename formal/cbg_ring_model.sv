@@ -2,7 +2,8 @@
 module cbg_ring_model
   import cbg_pkg::*;
 #(
-    parameter int unsigned MaxEntries = 12
+    parameter int unsigned MaxEntries = 12,
+    parameter int unsigned ValueW = BlockW
 ) (
     input  logic       clk,
     input  logic       rst_n,
@@ -30,32 +31,32 @@ module cbg_ring_model
   localparam int unsigned EntriesPerLine = 8;
   localparam int unsigned IndexW = $clog2(MaxEntries);
 
-  block_t     mem          [MaxEntries];
-  block_t     occupancy;
-  block_t     pointer_span;
-  logic       read_pending;
-  dram_addr_t read_addr;
-  block_t     head_block;
+  logic       [ValueW-1:0] mem          [MaxEntries];
+  block_t                  occupancy;
+  block_t                  pointer_span;
+  logic                    read_pending;
+  dram_addr_t              read_addr;
+  block_t                  head_block;
 
   function automatic block_t distance(input block_t from, input block_t to, input block_t entries);
     return (to >= from) ? to - from : to + entries - from;
   endfunction
 
   assign pointer_span = distance(head, tail, ring_entries);
-  assign head_block   = mem[head[IndexW-1:0]];
+  assign head_block   = block_t'(mem[head[IndexW-1:0]]);
 
   // Pushes are written before their commit, so the model writes at the commit.
   // The prover starts the memory anywhere, and simulation from known values.
 `ifdef FORMAL
   always_ff @(posedge clk) begin
-    if (push_commit && rst_n) mem[tail[IndexW-1:0]] <= push_block;
+    if (push_commit && rst_n) mem[tail[IndexW-1:0]] <= push_block[ValueW-1:0];
   end
 `else
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int entry = 0; entry < int'(MaxEntries); entry++) mem[entry] <= block_t'(entry + 'h100);
+      for (int entry = 0; entry < int'(MaxEntries); entry++) mem[entry] <= ValueW'(entry + 'h100);
     end else if (push_commit) begin
-      mem[tail[IndexW-1:0]] <= push_block;
+      mem[tail[IndexW-1:0]] <= push_block[ValueW-1:0];
     end
   end
 `endif
@@ -92,7 +93,7 @@ module cbg_ring_model
       entry = (byte_addr - ring_base) >> 3;
       fill_line[64*slot+:64] = {24'(0), fill_junk};
       if (byte_addr >= ring_base && entry < DramAddrW'(ring_entries)) begin
-        fill_line[64*slot+:64] = {24'(0), mem[entry[IndexW-1:0]]};
+        fill_line[64*slot+:64] = {24'(0), block_t'(mem[entry[IndexW-1:0]])};
       end
     end
   end

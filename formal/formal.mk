@@ -2,7 +2,7 @@
 # runs past FORMAL_TIMEOUT counts as failed.
 
 BUILD ?= build
-FORMAL_PROOFS := digest ring sq_arb chunk_buf axi_mux
+FORMAL_PROOFS := digest ring sq_arb chunk_buf axi_mux sha_dispatch ns_dispatch backend_dispatch
 FORMAL_TIMEOUT ?= 300
 SBY ?= sby
 

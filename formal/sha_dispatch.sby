@@ -1,11 +1,12 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL --top cbg_formal_sha_dispatch cbg_pkg.sv cbg_ram_1r1w.sv cbg_sha_dispatch.sv cbg_formal_reset.sv cbg_sha_dispatch_check.sv cbg_formal_sha_dispatch.sv
+read_slang -DSYNTHESIS -DFORMAL --top cbg_formal_sha_dispatch cbg_pkg.sv cbg_ram_1r1w.sv cbg_sha_dispatch.sv cbg_formal_reset.sv cbg_sha_dispatch_check.sv cbg_sha_dispatch_invariants.sv cbg_formal_sha_dispatch.sv
 prep -top cbg_formal_sha_dispatch
 
 [files]
@@ -14,4 +15,5 @@ rtl/common/cbg_ram_1r1w.sv
 rtl/sha_farm/cbg_sha_dispatch.sv
 formal/cbg_formal_reset.sv
 formal/cbg_sha_dispatch_check.sv
+formal/cbg_sha_dispatch_invariants.sv
 formal/cbg_formal_sha_dispatch.sv

@@ -142,6 +142,34 @@ module tb_formal_sva;
       .fill_line   (ring_fill_line)
   );
 
+  cbg_ring_held_invariants #(
+      .Depth     (RingDepth),
+      .MaxEntries(MaxEntries)
+  ) u_ring_held (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ring_base    (ring_base),
+      .ring_entries (ring_entries),
+      .head         (u_ring.head),
+      .tail         (u_ring.tail),
+      .fetch_ptr    (u_ring.fetch_ptr),
+      .fetch_busy   (u_ring.fetch_busy),
+      .fetch_drop   (u_ring.fetch_drop),
+      .pending_first(u_ring.pending_first),
+      .pending_count(u_ring.pending_count),
+      .unpack_line  (u_ring.unpack_line),
+      .unpack_sel   (u_ring.unpack_sel),
+      .unpack_left  (u_ring.unpack_left),
+      .fifo_mem     (u_ring.fifo_mem),
+      .fifo_wr_ptr  (u_ring.fifo_wr_ptr),
+      .fifo_rd_ptr  (u_ring.fifo_rd_ptr),
+      .fifo_count   (u_ring.fifo_count),
+      .mem          (u_ring_model.mem),
+      .occupancy    (u_ring_model.occupancy),
+      .read_pending (u_ring_model.read_pending),
+      .read_addr    (u_ring_model.read_addr)
+  );
+
   // ---------------------------------------------------------------------------
   // SQ arbiters, reduced and full size
   // ---------------------------------------------------------------------------
@@ -429,6 +457,48 @@ module tb_formal_sva;
       .dom_cfg  (sha_dom_cfg)
   );
 
+  cbg_sha_dispatch_invariants #(
+      .NumNs     (ShaCfg.NumNs),
+      .NumDomains(ShaCfg.NumDomains),
+      .NumTags   (ShaCfg.NumTags),
+      .WaitW     (8)
+  ) u_sha_invariants (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ns_cfg        (sha_ns_cfg),
+      .dom_cfg       (sha_dom_cfg),
+      .dom_ptr       (u_sha.dom_ptr_q),
+      .dom_left      (u_sha.dom_left_q),
+      .ns_ptr        (u_sha.ns_ptr_q),
+      .ns_left       (u_sha.ns_left_q),
+      .count         (u_sha.count_q),
+      .ns_waiting    (u_sha.ns_waiting_q),
+      .ns_domain     (u_sha.ns_domain_q),
+      .head          (u_sha.head_q),
+      .tail          (u_sha.tail_q),
+      .read_valid    (u_sha.read_valid_q),
+      .deliver_valid (u_sha.deliver_valid_q),
+      .job_valid     (u_sha.job_valid_q),
+      .read_ns       (u_sha.read_ns_q),
+      .deliver_ns    (u_sha.deliver_ns_q),
+      .read_domain   (u_sha.read_domain_q),
+      .deliver_domain(u_sha.deliver_domain_q),
+      .read_tag      (u_sha.read_tag_q),
+      .deliver_tag   (u_sha.deliver_tag_q),
+      .read_follow   (u_sha.read_follow_q),
+      .deliver_follow(u_sha.deliver_follow_q),
+      .job           (u_sha.job_q),
+      .next_mem      (u_sha.u_next_ram.g_flops.memory),
+      .next_read     (u_sha.next_tag),
+      .buf_mem       (u_sha.u_buf_ram.g_flops.memory),
+      .buf_read      (u_sha.buf_data),
+      .busy          (u_sha_check.busy),
+      .tag_ns        (u_sha_check.tag_ns),
+      .tag_buf       (u_sha_check.tag_buf),
+      .dom_wait      (u_sha_check.dom_wait),
+      .ns_wait       (u_sha_check.ns_wait)
+  );
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -665,6 +735,26 @@ module tb_formal_sva;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Namespace dispatcher and back-end scheduler
+  // ---------------------------------------------------------------------------
+
+  int dispatch_ns_picks;
+  int dispatch_ns_wait;
+  int dispatch_backend_picks;
+  int dispatch_backend_wait;
+
+  tb_dispatch_traffic u_dispatch_traffic (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ns_enable           (test_name == "ns_dispatch"),
+      .backend_enable      (test_name == "backend_dispatch"),
+      .ns_picks            (dispatch_ns_picks),
+      .ns_longest_wait     (dispatch_ns_wait),
+      .backend_picks       (dispatch_backend_picks),
+      .backend_longest_wait(dispatch_backend_wait)
+  );
+
+  // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
 
@@ -766,6 +856,7 @@ module tb_formal_sva;
         "bank": drive_bank();
         "mux": drive_mux();
         "sha": drive_sha();
+        "ns_dispatch", "backend_dispatch": ;
         default: $fatal(1, "unknown test %s", test_name);
       endcase
       @(posedge clk);
@@ -779,7 +870,7 @@ module tb_formal_sva;
           if (ring_load_valid) ring_loads++;
           if (ring_empty && u_ring_model.occupancy == '0) ring_empty_seen++;
         end
-        "bank", "mux", "sha": ;
+        "bank", "mux", "sha", "ns_dispatch", "backend_dispatch": ;
         default: update_arb();
       endcase
     end
@@ -806,6 +897,19 @@ module tb_formal_sva;
         $display("chunk buffer banks: %0d grants, %0d port cycles past 4 refusals", bank_grants,
                  bank_waits);
         if (bank_grants < 1000 || bank_waits == 0) $fatal(1, "bank traffic too thin");
+      end
+      "ns_dispatch": begin
+        $display("namespace dispatcher: %0d picks, longest wait %0d picks", dispatch_ns_picks,
+                 dispatch_ns_wait);
+        if (dispatch_ns_picks < 1000 || dispatch_ns_wait < 3)
+          $fatal(1, "dispatch traffic too thin");
+      end
+      "backend_dispatch": begin
+        $display("back-end scheduler: %0d picks, longest domain wait %0d picks",
+                 dispatch_backend_picks, dispatch_backend_wait);
+        if (dispatch_backend_picks < 1000 || dispatch_backend_wait < 2) begin
+          $fatal(1, "back-end traffic too thin");
+        end
       end
       "sha": begin
         $display("SHA dispatcher: %0d jobs, longest domain wait %0d jobs", sha_jobs, sha_max_wait);
