@@ -345,7 +345,7 @@ lands.
 Performance targets
 -------------------
 
-Five tests measure the requirements' targets and fail when a figure misses
+Seven tests measure the requirements' targets and fail when a figure misses
 its target. They run the models at the rates the targets name: DRAM at 60
 cycles with no jitter or back-pressure, and the flash back end at full rate.
 At full rate the flash model takes a command and a 64-byte data beat every
@@ -390,6 +390,32 @@ and the pools together take every slot, tag and buffer of the block.
        shows without the mode. After 96 writes, the mean latencies from
        submission to CQE of the next 160 unique and 160 duplicate writes must
        be under 2% apart.
+   * - perf_constant_time_verify
+     - The same in verify mode, with namespace 3 (domain 1) reading 64
+       written chunks at depth 40 instead of writing. The reads keep the
+       flash read stream busy, so a duplicate waits for its verify read and
+       becomes slower than a unique write. Namespace 2 (verify on, no
+       constant time) measures the gap under the same load at depth 16 for
+       the seeds. After 256 writes, which lets the means settle for two of
+       their time constants (64 chunks of each class), the next 160 unique
+       and 160 duplicate writes must be under 2% apart. The unique chunks
+       must now be the ones held: chunk_held grows by the unique chunks
+       written in the mode (within 2%), and held_cycles over chunk_held lies
+       within a factor of two of the seeding gap.
+   * - perf_constant_time_multi
+     - Trust mode, no other traffic. Namespace 1 in constant-time mode writes
+       pairs of one unique and one duplicate command of equal size, 2 to 8
+       chunks drawn per pair, their order alternating, at depth 3, so that
+       no chunk waits for a SHA engine. A command completes with its slowest
+       chunk, so holding each chunk by the mean gap does not by itself make
+       the command means equal. The duplicates rotate through 128 contents
+       held by namespace 2, and the seeds come from its single-chunk writes
+       at depth 8. After 12 pairs the unique and duplicate means of the next
+       80 pairs must be under 2% apart, and chunk_held and held_cycles are
+       checked as above with the duplicate chunks held. The means per command
+       size are printed too. Both constant-time tests also print the mean
+       difference within adjacent pairs of writes and twice its standard
+       error, to show that the figure has settled.
 
 ``make test`` runs these tests in Verilator and in the simulator. The figures
 below come from the simulator with the build and run commands that it uses
@@ -418,6 +444,14 @@ time on this revision. Shares are given for namespaces 1 to 4 in order.
    * - perf_constant_time
      - duplicate and unique means under 2% apart
      - 5,678 and 5,684 cycles (0.10% apart)
+   * - perf_constant_time_verify
+     - as above
+     - 7,277 and 7,291 cycles (0.18% apart), from 5,837 and 7,148 without
+       the mode; 288 unique chunks held, 1,533 cycles on average
+   * - perf_constant_time_multi
+     - as above
+     - 5,539 and 5,493 cycles (0.83% apart), paired difference -46 cycles
+       with twice its standard error at 42
 
 Every target is met. The block completes about 23.3 bytes per cycle in the
 throughput and fairness tests, and the shares follow the dispatcher's weights

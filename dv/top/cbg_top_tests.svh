@@ -68,6 +68,7 @@ class cbg_top_tests;
         bit found;
         run_error_test(name, found);
         if (!found) run_qos_test(name, found);
+        if (!found) run_ct_test(name, found);
         if (!found) $fatal(1, "test: unknown test %s", name);
       end
     endcase
@@ -511,4 +512,5 @@ class cbg_top_tests;
   `include "cbg_top_perf.svh"
   `include "cbg_top_error_tests.svh"
   `include "cbg_top_qos_tests.svh"
+  `include "cbg_top_ct_tests.svh"
 endclass
