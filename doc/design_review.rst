@@ -93,10 +93,12 @@ what is still missing.
      - Each chunk is held by the difference of the per-domain running means
        of the digest-to-commit span, seeded by firmware, and unique chunks
        are held instead when verify makes duplicates slower.
-     - ``perf_constant_time`` (trust mode, single-chunk writes) and
+     - ``perf_constant_time`` (trust mode, single-chunk writes),
+       ``perf_constant_time_verify`` (verify mode, unique chunks held),
+       ``perf_constant_time_multi`` (commands of 2 to 8 chunks) and
        ``ct_mode_change`` at the top level, ``ct_hold``, ``ct_lists`` and
-       ``ct_random`` in the ``cq_post`` testbench. Verify mode and
-       multi-chunk writes have no top-level test yet.
+       ``ct_random`` in the ``cq_post`` testbench. Verify mode with
+       multi-chunk writes has no top-level test.
    * - 9
      - Four namespaces weighted 8:4:2:1 flood unique writes. The queue forms
        at the SHA dispatcher, which served domains only, so namespaces of one

@@ -490,8 +490,6 @@ fails for a point that was missed.
 Not yet covered
 ---------------
 
-The 48-bit carry of the statistics counters is not reached, because the
-counters cannot be preloaded. Task tags held per namespace are not visible at
-the ports, so token_buckets checks slots only. The DNR
-bit of a Namespace Not Ready completion is not checked, because the host
-model keeps only the status code.
+Task tags held per namespace are not visible at the ports, so token_buckets
+checks slots only. The DNR bit of a Namespace Not Ready completion is not
+checked, because the host model keeps only the status code.
