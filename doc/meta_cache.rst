@@ -67,12 +67,13 @@ S2 sees the tag words written in the two cycles before it through a small
 forwarding register, because its own tag read was issued before those writes.
 Since all state changes happen in S2, one op at a time, two accesses to the
 same line are always handled in the order they entered S0. We call that order
-the acceptance order: a request is accepted in the cycle it enters S0, and
-``req_ready`` of a port is asserted only in a cycle where its request can
-enter. Note that ``req_ready`` of one port depends on ``req_valid`` of the
-other port and on the op and domain of its own request. A back-to-back stream
-of hits runs at one per cycle from one port or shared between both. With a
-request waiting on each port the two ports alternate.
+the acceptance order: a request is accepted in the cycle it enters S0, or is
+taken into a waiting slot (see MSHR cap below), and ``req_ready`` of a port
+is asserted only in such a cycle. Note that ``req_ready`` of one port
+depends on ``req_valid`` and the address of the other port's request and on
+the op, domain and address of its own request. A back-to-back stream of hits
+runs at one per cycle from one port or shared between both. With a request
+waiting on each port the two ports alternate.
 
 Internal ops have priority over new client requests in S0, in this order:
 replays of queued requests, fills, victim retries, clean steps. They come only
@@ -118,13 +119,29 @@ the domain is promoted and continues like any other miss. Hits and the
 requests of other domains pass a parked miss, on the same port as well.
 
 Parked MSHRs come from the same pool of 32, so a domain may park at most as
-many misses as its cap. A request of a domain that holds twice its cap
-(active and parked, counting its requests in S1 and S2 as misses) is held at
-its port, which then also holds the requests behind it. Firmware keeps the
-domains fully apart by keeping the sum of twice the caps within the 32 MSHRs.
-For example, with a cap of 2 a domain can have 2 lines in flight from DRAM
-and 2 more parked, and a client that keeps at most 4 of its misses outstanding
-never holds up the port.
+many misses as its cap. Firmware keeps the domains fully apart by keeping the
+sum of twice the caps within the 32 MSHRs. For example, with a cap of 2 a
+domain can have 2 lines in flight from DRAM and 2 more parked.
+
+A read or write of a domain that holds twice its cap (active and parked,
+counting its requests in S1 and S2 as misses) cannot enter, because it might
+miss. Such a request is taken off its port into one of four waiting slots of
+that port, and the requests behind it go on. A waiting request enters the
+pipeline as soon as its domain has room again, ahead of new requests from
+either port, because it was taken from its port first. The port is held only when all four
+of its slots are taken.
+
+The slots matter because both clients share a domain's room. A flooding
+domain's index misses alone keep it at twice its cap, and without the slots
+each of its map_ref requests would hold the map_ref port for about one DRAM
+round trip, with another domain's L2P hits waiting behind it.
+
+Per-line order is kept in two ways. A request whose line matches a waiting
+request, on either port, is held at its port until that waiting request has
+entered. A request goes into a waiting slot only if the other port does not
+offer the same line in that cycle. Waiting requests therefore all have
+different lines and may enter in any order. Write-back requests never wait in
+a slot.
 
 Write-back requests
 -------------------
@@ -180,6 +197,7 @@ Write-back slots     8          AXI write ID = slot number
 McWriteBack waiters  8          shared by both clients
 McWriteBackAll       8          waiting requests, shared by both clients
 Response queue       16         per client, counting every op that may answer
+Waiting slots        4          per client, reads and writes of a domain without room
 ===================  =========  =====================================================
 
 Errors
@@ -255,10 +273,16 @@ reset_writeback     reset in mid-traffic with write-back requests waiting
 cap_isolation       a domain with cap 2 reading fresh lines at 200 cycles of
                     DRAM latency beside another domain's hits on the same
                     port; the hits must be answered within 40 cycles
+cap_ports           a domain with cap 1 reading and writing fresh and
+                    recently used lines, on port 0 without limit and now and
+                    then on port 1, where a hit of another domain follows
+                    each fresh miss and must be answered within 40 cycles
+                    of the miss being offered
 ==================  ==========================================================
 
 The hit throughput test measured one hit per cycle from one port and from both
 ports together (2,000 hits in 2,000 cycles). In cap_isolation the hits were
 answered within 10 cycles. With the issue stage changed to hold the port at
 the cap, as the cache did before parking, the same test saw waits of up to
-500 cycles.
+500 cycles. In cap_ports the hits were answered within 12 cycles. With the
+waiting slots taken out, the same test saw waits of up to 598 cycles.

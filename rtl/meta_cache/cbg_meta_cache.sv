@@ -226,6 +226,7 @@ module cbg_meta_cache
   logic                          fill_go;
   logic                          victim_go;
   logic                          clean_go;
+  logic                          waiting;
 
   cbg_meta_cache_issue #(
       .Cfg(Cfg),
@@ -273,6 +274,7 @@ module cbg_meta_cache
       .sync_used(sync_used),
       .sync_entries(sync_entries),
       .sweep_used(sweep_used),
+      .waiting(waiting),
       .s0_valid(s0_valid),
       .s0_op(s0_op),
       .s0_wdata(s0_wdata)
@@ -616,7 +618,7 @@ module cbg_meta_cache
 
       idle <= !sweep_active && mshr_used == '0 && entry_used == '0 && wb_busy == '0 &&
           !(s0_valid || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid) && rsp_quiet &&
-          !clean_req;
+          !waiting && !clean_req;
 
       // Every failed fill beat and write response, whatever wrote the line
       events <= '0;

@@ -14,6 +14,10 @@ package cbg_meta_cache_pkg;
   localparam int unsigned SyncW = $clog2(SyncWaiters);
   localparam int unsigned SweepWaiters = 8;
 
+  // Reads and writes of a domain without room for a miss, per port
+  localparam int unsigned WaitDepth = 4;
+  localparam int unsigned WaitW = $clog2(WaitDepth);
+
   typedef logic [LineAddrW-1:0] line_addr_t;
   typedef logic [WbSlots-1:0] wb_mask_t;
 

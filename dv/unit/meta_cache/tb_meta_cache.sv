@@ -140,6 +140,14 @@ module tb_meta_cache;
   int hit_domain;
   int miss_domain;
   int miss_answers;
+  // Both ports carry the capped domain; port 1 keeps one of its misses at a time
+  // and queues a hit right behind it, whose latency counts from the miss
+  bit shared_ports;
+  int side_misses;
+  int side_miss_answers;
+  bit side_hit_next;
+  longint side_presented;
+  longint recent_lines[$];
 
   line_t flat[longint];
   line_t dram[longint];
@@ -262,6 +270,7 @@ module tb_meta_cache;
       accept_order[client][line]++;
     end
     domain_outstanding[req[client].domain]++;
+    if (client == 1 && int'(req[client].domain) == miss_domain) side_misses++;
     if (outstanding[client][req[client].id]) $fatal(1, "id reused while outstanding");
     expected[client][req[client].id] = entry;
     outstanding[client][req[client].id] = 1'b1;
@@ -305,6 +314,10 @@ module tb_meta_cache;
       end
     end
     if (int'(entry.domain) == miss_domain) miss_answers++;
+    if (client == 1 && int'(entry.domain) == miss_domain) begin
+      side_misses--;
+      side_miss_answers++;
+    end
     if (entry.op == McWriteBack) begin
       sync_answers++;
       check_durable(entry.line, entry.version, rsp[client].error, $sformatf(
@@ -351,6 +364,7 @@ module tb_meta_cache;
   function automatic void new_request(int client);
     longint line;
     bit write;
+    bit fresh;
     int pick;
     dom_t domain;
     mc_op_e op;
@@ -362,7 +376,27 @@ module tb_meta_cache;
     if (pick < sweep_per_mille) op = McWriteBackAll;
     else if (pick < sweep_per_mille + 10 * sync_percent && !poisoned(line)) op = McWriteBack;
     // Isolation test: one domain misses on fresh lines, the other hits warm ones
-    if (miss_domain >= 0) begin
+    // Capped lines are now and then written and used again, on either port, so
+    // that requests meet waiting requests of their line
+    fresh = 1'b1;
+    if (miss_domain >= 0 && shared_ports) begin
+      if (client == 0 || (side_misses == 0 && !side_hit_next && $urandom_range(7, 0) == 0)) begin
+        domain = dom_t'(miss_domain);
+        line = 64'h400_0000 + longint'($urandom_range(1 << 20, 0));
+        op = $urandom_range(99, 0) < 30 ? McWrite : McRead;
+        if (recent_lines.size() != 0 && $urandom_range(3, 0) == 0) begin
+          line  = recent_lines[$urandom_range(recent_lines.size()-1, 0)];
+          fresh = 1'b0;
+        end
+        if (fresh) begin
+          recent_lines.push_back(line);
+          if (recent_lines.size() > 8) void'(recent_lines.pop_front());
+        end
+      end else begin
+        domain = dom_t'(hit_domain);
+        line   = 64'h100_0000 + longint'($urandom_range(3, 0));
+      end
+    end else if (miss_domain >= 0) begin
       if ($urandom_range(1, 0) == 0) begin
         domain = dom_t'(miss_domain);
         line = 64'h400_0000 + longint'($urandom_range(1 << 20, 0));
@@ -381,6 +415,13 @@ module tb_meta_cache;
     req[client].wdata = random_line();
     next_id[client] = (next_id[client] + 1) % 256;
     valid_since[client] = cycle;
+    if (shared_ports && client == 1) begin
+      if (side_hit_next) valid_since[client] = side_presented;
+      // A reused line may wait behind its own older request, so only a hit
+      // behind a fresh miss is timed from that miss
+      side_hit_next  = int'(domain) == miss_domain && fresh;
+      side_presented = cycle;
+    end
   endfunction
 
   // Requests of the directed sequences, ahead of the generated ones
@@ -736,6 +777,7 @@ module tb_meta_cache;
       write_log[line].push_back(flat[line]);
     end
     for (int domain = 0; domain < Cfg.NumDomains; domain++) domain_outstanding[domain] = 0;
+    side_misses = 0;
     for (int client = 0; client < Clients; client++) begin
       for (int id = 0; id < 256; id++) sweep_snapshot[client][id].delete();
     end
@@ -995,6 +1037,12 @@ module tb_meta_cache;
     miss_domain = -1;
     worst_hit_latency = 0;
     miss_answers = 0;
+    shared_ports = 1'b0;
+    side_misses = 0;
+    side_miss_answers = 0;
+    side_hit_next = 1'b0;
+    side_presented = 0;
+    recent_lines.delete();
     sync_answers = 0;
     sweep_answers = 0;
     sweeps_outstanding = 0;
@@ -1092,6 +1140,17 @@ module tb_meta_cache;
         dom_cfg[miss_domain].mshr_cap = 6'(isolation_cap);
         domain_limit[miss_domain] = 2 * isolation_cap;
       end
+      "cap_ports": begin
+        check_caps = 1'b1;
+        latency = 200;
+        rsp_ready_percent = 100;
+        op_count = 4000;
+        isolation_cap = 1;
+        miss_domain = 1;
+        hit_domain = 2;
+        shared_ports = 1'b1;
+        dom_cfg[miss_domain].mshr_cap = 6'(isolation_cap);
+      end
       default: $fatal(1, "unknown test %s", test);
     endcase
 
@@ -1105,7 +1164,7 @@ module tb_meta_cache;
       "writeback_race": directed_race();
       "writeback_all_two": directed_two_sweeps();
       "write_error": directed_errors();
-      "cap_isolation": begin
+      "cap_isolation", "cap_ports": begin
         // Warm the hit domain's lines, then measure its latency beside the misses
         for (int line = 0; line < 4; line++) issue(0, McRead, 64'h100_0000 + longint'(line), '0);
         settle();
@@ -1163,6 +1222,10 @@ module tb_meta_cache;
       $display("capped domain: %0d answers; worst latency of the other domain's hits %0d cycles",
                miss_answers, worst_hit_latency);
       if (miss_answers == 0) $error("capped domain made no progress");
+      if (shared_ports) begin
+        $display("capped domain on the hit port: %0d answers", side_miss_answers);
+        if (side_miss_answers == 0) $error("capped domain made no progress on the hit port");
+      end
       if (worst_hit_latency > 40) begin
         $error("hits of another domain waited %0d cycles behind the capped domain",
                worst_hit_latency);
