@@ -9,6 +9,10 @@ LIBCRYPTO ?= $(basename $(shell $(CC) -print-file-name=libcrypto.so))
 sim_run = $(POPPY) sim -f $(1) -sv_lib $(LIBCRYPTO) --cache $(BUILD)/sim-cache/$(2) --top $(2) --seed $(3) $(4)
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
+# Compiles one testbench without running it, and exits 1 when the simulator
+# refuses the source. Arguments: file list, top.
+sim_compile = $(POPPY) sim -f $(1) -sv_lib $(LIBCRYPTO) --cache $(BUILD)/sim-cache/$(2) --top $(2) --lint-only
+
 # Elaboration check of a whole configuration: refuses latches, combinational
 # loops, and undriven or multiply driven nets. Macro models are trusted input.
 # Arguments: file list, top, macro model files.
