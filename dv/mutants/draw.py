@@ -37,6 +37,7 @@ COLUMNS = [
 ]
 
 KNOWN_FAILURES = Path("dv/known_failures.txt")
+LEFT_MARK = "# left, "
 
 DECLARATION_WORDS = {
     "module",
@@ -655,10 +656,20 @@ def read_table(path):
     return rows
 
 
+def read_left(path):
+    """Rows that left the table stay in it as comments, '# left, REASON: ROW'."""
+    rows = []
+    if path.is_file():
+        for line in path.read_text().split("\n"):
+            if line.startswith(LEFT_MARK) and ": " in line:
+                rows.append(dict(zip(COLUMNS, line.split(": ", 1)[1].split("\t"))))
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", required=True)
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--count", type=int, default=30, help="rows in the table after the draw")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", nargs="*", default=UNITS)
     parser.add_argument("--root", default=".")
@@ -668,7 +679,8 @@ def main():
     root = Path(args.root)
     table = Path(args.table)
     existing = read_table(table)
-    taken = {(row["file"], row["old"]) for row in existing}
+    left = read_left(table)
+    taken = {(row["file"], row["old"]) for row in existing + left}
 
     pool = []
     for unit in args.units:
@@ -684,18 +696,26 @@ def main():
               f"{sum(c['class'] == 'control' for c in pool)} control", file=sys.stderr)
         return
 
-    # Half control, half data, each drawn across every unit
-    control_count = (args.count + 1) // 2
-    wanted = {"control": control_count, "data": args.count - control_count}
+    # Top the table up to the count, half control and half data, each class
+    # drawn across every unit
+    standing = {kind: sum(row["class"] == kind for row in existing) for kind in ("control", "data")}
+    needed = args.count - len(existing)
+    if needed <= 0:
+        print(f"draw: {table} already holds {len(existing)} rows")
+        return
+    control_count = min(max((args.count + 1) // 2 - standing["control"], 0), needed)
+    wanted = {"control": control_count, "data": needed - control_count}
     drawn = []
     for kind in ("control", "data"):
         keys = [f"{c['file']}:{c['line']}" for c in pool if c["class"] == kind]
+        if not wanted[kind]:
+            continue
         if len(keys) < wanted[kind]:
             sys.exit(f"draw: only {len(keys)} {kind} lines for {wanted[kind]} mutants")
         picked = set(shuffle(keys, f"{args.seed}-{kind}", wanted[kind]))
         drawn += [c for c in pool if f"{c['file']}:{c['line']}" in picked]
 
-    numbers = [int(row["id"][1:]) for row in existing if row["id"][1:].isdigit()]
+    numbers = [int(row["id"][1:]) for row in existing + left if row["id"][1:].isdigit()]
     next_number = max(numbers, default=0) + 1
     rows = []
     for candidate in sorted(drawn, key=lambda c: (c["file"], c["line"])):

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prove a mutant equivalent to the unchanged RTL with eqy."""
+"""Prove a mutant equivalent to the unchanged RTL with eqy, at the ports of the mutated module."""
 
 import argparse
 import os
@@ -13,6 +13,8 @@ from pathlib import Path
 sys.dont_write_bytecode = True
 from draw import read_table  # noqa: E402
 from run import apply, copy_tree  # noqa: E402
+
+PROOFS = Path("dv/mutants/proofs")
 
 
 def file_list(root, unit):
@@ -46,53 +48,13 @@ def descendants(pid):
     return found
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("id")
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--build", default="build/mutants/equiv")
-    parser.add_argument("--timeout", type=int, default=600)
-    args = parser.parse_args()
-
-    root = Path(".").resolve()
-    rows = {row["id"]: row for row in read_table(Path(args.table))}
-    if args.id not in rows:
-        sys.exit(f"equiv: {args.id} is not in {args.table}")
-    row = rows[args.id]
-    # The unit's top module sets the type parameters of the mutated module
-    module = re.search(r"^module\s+(\w+)", (root / row["file"]).read_text(), re.MULTILINE).group(1)
-    top = f"cbg_{row['unit']}"
-
-    work = Path(args.build).resolve() / args.id
-    gate = work / "gate"
-    copy_tree(root, gate)
-    apply(gate, row)
-    files = file_list(root, row["unit"])
-
-    def script(base):
-        paths = " ".join(str(base / name) for name in files)
-        return (f"read_slang -DSYNTHESIS --top {top} {paths}\nhierarchy -top {top}\n"
-                f"blackbox =* ={top} %d =*{module}* %d\nprep -top {top}\n")
-
-    # Every other module is unchanged, so it is a black box on both sides.
-    # Registers keep their names, so each partition is proved between
-    # matched registers.
-    config = work / f"{args.id}.eqy"
-    config.write_text(
-        f"[gold]\n{script(root)}\n[gate]\n{script(gate)}\n"
-        "[strategy sat]\nuse sat\ndepth 5\n"
-    )
-    output = work / "eqy"
-    if output.exists():
-        shutil.rmtree(output)
-    command = ["eqy", "-f", str(config), "-d", str(output)]
-    # Own process group, so a time-out also ends the yosys runs below eqy
-    log = work / "eqy.log"
+def run_limited(command, log, timeout, cwd=None):
+    """Run in a process group of its own, so that a time-out ends everything below."""
     with open(log, "w") as handle:
-        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    env={**os.environ, "TMPDIR": "/tmp"}, start_new_session=True)
         try:
-            returncode = process.wait(timeout=args.timeout)
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             for child in descendants(process.pid):
                 try:
@@ -101,10 +63,118 @@ def main():
                     pass
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            print(f"{args.id} FAIL: eqy ran past {args.timeout} s")
-            sys.exit(1)
+            return None
+
+
+def elaborated_name(work, read, module):
+    """Name that the front end gives the one instance of the mutated module."""
+    script = work / "names.ys"
+    script.write_text(f"{read}\nls\n")
+    log = work / "names.log"
+    if run_limited(["yosys", "-s", str(script)], log, 300) != 0:
+        sys.exit(f"equiv: the front end does not read the design, see {log}")
+    names = re.findall(rf"^\s+({re.escape(module)}\$\S+)$", log.read_text(), re.MULTILINE)
+    if len(names) != 1:
+        sys.exit(f"equiv: {len(names)} instances of {module}, need exactly one")
+    return names[0]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("id")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--build", default="build/mutants/equiv")
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    root = Path(".").resolve()
+    rows = {row["id"]: row for row in read_table(Path(args.table))}
+    if args.id not in rows:
+        sys.exit(f"equiv: {args.id} is not in {args.table}")
+    row = rows[args.id]
+    module = re.search(r"^module\s+(\w+)", (root / row["file"]).read_text(), re.MULTILINE).group(1)
+    top = f"cbg_{row['unit']}"
+
+    # The proof file binds a mask onto each output port whose readers look at
+    # it only under a condition. The masked copy replaces the port.
+    harness = root / PROOFS / f"{args.id}.sv"
+    if not harness.is_file():
+        sys.exit(f"equiv: {harness} is missing")
+    text = harness.read_text()
+    masked = re.findall(r"\bu_mask_(\w+)\s*\(", text)
+
+    # The signals of each read condition must not cut the masked cone, or
+    # the proof would take them as free and lose what they say about the op
+    conditions = " ".join(re.findall(r"\.read\s*\(([^;]*?)\),\s*\.data", text, re.DOTALL))
+    amended = sorted(set(re.findall(r"\b([a-z]\w*)\b", conditions)))
+
+    work = Path(args.build).resolve() / args.id
+    gate = work / "gate"
+    copy_tree(root, gate)
+    apply(gate, row)
+    files = file_list(root, row["unit"])
+    proof_files = [root / PROOFS / "port_mask.sv", harness]
+
+    def read(base):
+        paths = " ".join([str(base / name) for name in files] + [str(path) for path in proof_files])
+        return f"read_slang -DSYNTHESIS --keep-hierarchy --top {top} {paths}"
+
+    name = elaborated_name(work, read(root), module)
+
+    # The unit's top sets the type parameters, and then the mutated module
+    # becomes the top under a plain name, since eqy's make files take no $.
+    # Its own submodules are black boxes. Only ports, register outputs and
+    # the pins of black boxes keep their names, so eqy matches exactly those
+    # and every cone between them is proved whole.
+    def script(base):
+        lines = [
+            read(base),
+            f"hierarchy -top {name}",
+            f"rename {name} mutant_top",
+            "blackbox =* =mutant_top %d =mutant_port_mask* %d",
+            "proc",
+            "flatten",
+        ]
+        for port in masked:
+            lines.append(f"select -assert-count 1 w:u_mask_{port}.seen")
+            lines.append(f"expose w:u_mask_{port}.seen")
+            lines.append(f"delete -port w:{port}")
+        lines += [
+            "prep -top mutant_top",
+            "opt_clean",
+            "select -set registers t:$*dff* %x:+[Q] w:* %i",
+            "select -set pins t:cbg_* %x w:* %i",
+            "rename -hide w:* x:* %d @registers %d @pins %d",
+            "opt_clean",
+        ]
+        return "\n".join(lines) + "\n"
+
+    config = work / f"{args.id}.eqy"
+    config.write_text(
+        f"[gold]\n{script(root)}\n[gate]\n{script(gate)}\n"
+        "[partition *]\n" + "".join(f"amend {signal}\n" for signal in amended) +
+        "\n[strategy sby]\nuse sby\nengine smtbmc bitwuzla\ndepth 2\n"
+    )
+    output = work / "eqy"
+    if output.exists():
+        shutil.rmtree(output)
+    log = work / "eqy.log"
+    command = ["eqy", "-j", str(args.jobs), "-f", str(config), "-d", str(output)]
+    returncode = run_limited(command, log, args.timeout)
+    if returncode is None:
+        print(f"{args.id} FAIL: eqy ran past {args.timeout} s")
+        sys.exit(1)
     passed = returncode == 0 and "Successfully proved designs equivalent" in log.read_text()
-    print(f"{args.id} {'PASS' if passed else 'FAIL'}: {module} in {top}, log in {log}")
+
+    # A masked port that eqy did not match would make the proof vacuous
+    matched = (output / "matched.ids").read_text() if (output / "matched.ids").is_file() else ""
+    for port in masked:
+        if f"u_mask_{port}.seen" not in matched:
+            print(f"{args.id}: the masked {port} was not compared")
+            passed = False
+    print(f"{args.id} {'PASS' if passed else 'FAIL'}: {module} with "
+          f"{', '.join(masked) or 'no port'} masked, log in {log}")
     sys.exit(0 if passed else 1)
 
 

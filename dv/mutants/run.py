@@ -5,7 +5,6 @@ import argparse
 import concurrent.futures
 import os
 import re
-import shlex
 import shutil
 import signal
 import subprocess
@@ -114,31 +113,42 @@ class Runner:
         self.root = Path(args.root).resolve()
         self.build = Path(args.build).resolve()
 
-    def build_tb(self, copy, testbench, out):
-        files = tb_dir(testbench) / "files.f"
-        command = [
-            *shlex.split(self.args.verilator),
-            *shlex.split(self.args.verilator_flags),
-            "-f", str(files),
-            "--top-module", f"tb_{testbench}",
-            "-Mdir", str(out / "obj"),
-            "-o", f"tb_{testbench}",
-        ]
-        return run_command(command, copy, out / "build.log", self.args.build_timeout)
+    def command(self, template, row, args=()):
+        """Fill a command template of mutants.mk with the row's testbench and test."""
+        testbench = row["testbench"]
+        plusargs = [f"+test={row['test']}", f"+seed={row['seed']}", *args]
+        if testbench == "top" and self.args.random_state:
+            plusargs = [self.args.random_state.format(seed=row["seed"]), *plusargs]
+        text = template.format(
+            files=tb_dir(testbench) / "files.f",
+            top=f"tb_{testbench}",
+            seed=row["seed"],
+            args=" ".join(plusargs),
+        )
+        return ["bash", "-c", text]
+
+    def check(self, copy, row, out):
+        """Lint the full configuration, then compile the testbench without running it.
+
+        Returns None when both pass, else the outcome and its reason."""
+        rc = run_command(["bash", "-c", self.args.lint], copy, out / "lint.log",
+                         self.args.build_timeout)
+        if rc is None:
+            return "timeout", f"lint ran past {self.args.build_timeout} s"
+        if rc != 0:
+            return "no-build", "lint refuses the copy, see lint.log"
+        rc = run_command(self.command(self.args.compile, row), copy, out / "compile.log",
+                         self.args.build_timeout)
+        if rc is None:
+            return "timeout", f"compile ran past {self.args.build_timeout} s"
+        if rc != 0:
+            return "no-build", "the testbench does not compile, see compile.log"
+        return None
 
     def run_test(self, copy, row, out, args):
-        binary = out / "obj" / f"tb_{row['testbench']}"
-        seed = row["seed"]
-        command = [
-            str(binary),
-            f"+test={row['test']}",
-            f"+seed={seed}",
-            f"+verilator+seed+{seed}",
-            *shlex.split(self.args.run_flags),
-            *args,
-        ]
         log = out / "test.log"
-        rc = run_command(command, copy, log, self.args.timeout)
+        rc = run_command(self.command(self.args.simulate, row, args), copy, log,
+                         self.args.timeout)
         if rc is None:
             return "timeout", f"no result after {self.args.timeout} s"
         text = log.read_text(errors="replace")
@@ -149,43 +159,32 @@ class Runner:
             (
                 line.strip()
                 for line in text.splitlines()
-                if re.search(r"%Error|%Fatal|%Warning.*[Aa]ssert|[Ff]atal|[Ee]rror|watchdog", line)
+                if re.search(r"\b(error|fatal|assert\w*|watchdog|mismatch)\b", line, re.IGNORECASE)
+                and not re.search(r"\bwarning\b", line, re.IGNORECASE)
             ),
             f"exit code {rc}",
         )
         return "failed", reason[:100]
 
     def baseline(self, rows):
-        """Build every named testbench from an unchanged copy and run every named test."""
+        """Check an unchanged copy once and run every named test on it."""
         copy = self.build / "baseline"
         copy_tree(self.root, copy)
 
-        def one_testbench(testbench):
-            out = copy / "out" / testbench
+        def one_test(row):
+            out = copy / "out" / row["testbench"] / f"{row['test']}.{row['seed']}"
             out.mkdir(parents=True, exist_ok=True)
-            rc = self.build_tb(copy, testbench, out)
-            results = {}
-            for row in rows:
-                key = (row["testbench"], row["test"], row["seed"])
-                if row["testbench"] != testbench or key in results:
-                    continue
-                if rc != 0:
-                    results[key] = f"build of tb_{testbench} failed"
-                    continue
-                test_out = out / f"{row['test']}.{row['seed']}"
-                test_out.mkdir(exist_ok=True)
-                (test_out / "obj").symlink_to(out / "obj")
-                outcome, reason = self.run_test(copy, row, test_out, test_args(copy, row))
-                results[key] = "" if outcome == "passed" else f"{outcome}: {reason}"
-            return results
+            problem = self.check(copy, row, out)
+            if problem:
+                return f"{problem[0]}: {problem[1]}"
+            outcome, reason = self.run_test(copy, row, out, test_args(copy, row) or [])
+            return "" if outcome == "passed" else f"{outcome}: {reason}"
 
-        # Testbenches build in parallel, one per job, like the mutants
-        results = {}
-        testbenches = sorted({row["testbench"] for row in rows})
+        tests = {}
+        for row in rows:
+            tests.setdefault((row["testbench"], row["test"], row["seed"]), row)
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(self.args.jobs, 1)) as pool:
-            for part in pool.map(one_testbench, testbenches):
-                results.update(part)
-        return results
+            return dict(zip(tests, pool.map(one_test, tests.values())))
 
     def mutant(self, row):
         copy = self.build / row["id"]
@@ -197,11 +196,9 @@ class Runner:
         if args is None:
             return "test-gone", f"{row['test']} {row['seed']} not in tests.txt"
         started = time.monotonic()
-        rc = self.build_tb(copy, row["testbench"], out)
-        if rc is None:
-            return "timeout", f"build ran past {self.args.build_timeout} s"
-        if rc != 0:
-            return "no-build", "see build.log"
+        problem = self.check(copy, row, out)
+        if problem:
+            return problem
         outcome, reason = self.run_test(copy, row, out, args)
         elapsed = time.monotonic() - started
         if outcome == "passed":
@@ -219,14 +216,25 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--root", default=".")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--build-timeout", type=int, default=1800)
-    parser.add_argument("--verilator", default="verilator")
-    parser.add_argument("--verilator-flags", required=True)
-    parser.add_argument("--run-flags", default="")
+    parser.add_argument("--timeout", type=int, default=300, help="seconds a test may run")
+    parser.add_argument("--build-timeout", type=int, default=300, help="seconds a check may run")
+    parser.add_argument("--lint", required=True, help="lint command of the full configuration")
+    parser.add_argument("--compile", required=True,
+                        help="compile-only command, with {files} and {top}")
+    parser.add_argument("--simulate", required=True,
+                        help="compile and run command, with {files}, {top}, {seed} and {args}")
+    parser.add_argument("--random-state", default="",
+                        help="options of a random start state for top-level tests, with {seed}")
     parser.add_argument("--only", nargs="*", help="run these ids only")
     parser.add_argument("--record", action="store_true", help="write the outcomes into the status column")
     args = parser.parse_args()
+
+    # An empty command would pass every copy, so refuse it
+    for option in ("lint", "compile", "simulate"):
+        if not getattr(args, option).strip():
+            sys.exit(f"mutants: the --{option} command is empty")
+    if "{top}" not in args.compile or "{args}" not in args.simulate:
+        sys.exit("mutants: the compile and simulate commands need {top} and {args}")
 
     root = Path(args.root)
     table = Path(args.table)
