@@ -259,6 +259,19 @@ units. A Read or Write costs its data rounded up to 4 KiB units, and Flush,
 Write Zeroes and DSM cost one unit. A namespace whose list runs empty loses
 its deficit. The first two entries of every list sit in flops.
 
+A turn ends when the holder can no longer pay for its head command, or when
+it loses eligibility while another namespace is eligible. In the first case
+the holder keeps the rest of its deficit, which is less than the head's cost,
+for its next turn. In the second it gives the deficit up, because a namespace
+whose bucket runs dry in every turn would otherwise save quanta and spend
+them in one burst. The next turn goes to the first eligible namespace after
+the holder in index order, wrapping around, and the holder gets a new quantum
+at once only when no other namespace is eligible. A namespace with a command
+waiting therefore sees at most one turn of every other namespace for each
+turn it needs to pay for that command. For example, with weights 8, 4, 2 and
+1 and 4 KiB commands, namespace 4 waits for at most 8 + 4 + 2 = 14 commands
+of the others.
+
 A namespace may have at most two picks whose ``dispatch`` pulse
 ``ns_eligible`` does not show yet, which the token buckets take three cycles
 to do after the pulse. A per-namespace count of such picks enforces this, so

@@ -1,10 +1,13 @@
 // Namespace dispatcher. Checked I/O commands wait in one linked list per
 // namespace (next pointers in a RAM indexed by slot, the first two entries in
 // flops) and leave by deficit round robin, with each namespace's quantum set
-// by its dispatch weight in 4 KiB units. A namespace has at most two picks
-// that ns_eligible does not show yet, so a token bucket is overshot by at
-// most two commands. The command fields wait in a slot RAM and
-// the namespace mode bits are sampled when the command leaves.
+// by its dispatch weight in 4 KiB units. A turn that ends through lost
+// eligibility gives up its deficit, and the next turn goes to the first
+// eligible namespace after the holder, so a waiting namespace sees at most one
+// turn of every other one per turn of its own. A namespace has at most two
+// picks that ns_eligible does not show yet, so a token bucket is overshot by
+// at most two commands. The command fields wait in a slot RAM and the
+// namespace mode bits are sampled when the command leaves.
 module cbg_sq_dispatch
   import cbg_pkg::*;
 #(
@@ -75,10 +78,10 @@ module cbg_sq_dispatch
   logic                           link_wr_en;
 
   logic       [        NumNs-1:0] eligible;
-  // Only the grant index is used
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [        NumNs-1:0] after_q;
+  logic       [        NumNs-1:0] cand_pool;
+  logic       [        NumNs-1:0] cand_reach;
   logic       [        NumNs-1:0] cand_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                           cand_valid;
   logic       [ NsIndexWidth-1:0] cand_index;
   ns_t                            cand;
@@ -88,6 +91,7 @@ module cbg_sq_dispatch
   logic                           current_ok;
   logic                           current_turn;
   logic       [        NumNs-1:0] unblocked;
+  logic       [        NumNs-1:0] funded;
   logic                           switch_ns;
   deficit_t                       cand_sum;
   logic                           cand_ok;
@@ -143,26 +147,47 @@ module cbg_sq_dispatch
     end
   end
 
+  // Bit i is set when any of bits 0 to i is set
+  function automatic logic [NumNs-1:0] prefix_or(input logic [NumNs-1:0] value);
+    logic [NumNs-1:0] result;
+    result = value;
+    for (int span = 1; span < int'(NumNs); span = span * 2) begin
+      result = result | (result << span);
+    end
+    return result;
+  endfunction
+
   // Deficit round robin
   always_comb begin
     for (int n = 0; n < int'(NumNs); n++) begin
       eligible[n]  = (count_q[n] != '0) && ns_eligible[n] && cmd_ns_ready[n];
       unblocked[n] = flight_q[n] < flight_t'(FlightLimit);
+      funded[n]    = deficit_q[n] >= deficit_t'(head_q[n].cost);
     end
   end
 
-  cbg_rr_arb #(
-      .Requesters(NumNs)
-  ) u_ns_rr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (eligible),
-      .hold     (1'b0),
-      .accept   (switch_ns),
-      .gnt_valid(cand_valid),
-      .gnt      (cand_gnt),
-      .gnt_index(cand_index)
-  );
+  // Next turn
+  // The search starts after the holder and wraps, so the holder comes back
+  // only when no other namespace is eligible. Unlike the common round-robin
+  // arbiter, the pointer moves only when the turn changes hands, because a
+  // grant that follows the requests between turns can land on the holder
+  // and give it a second quantum while another namespace waits.
+  assign cand_pool  = ((eligible & after_q) != '0) ? (eligible & after_q) : eligible;
+  assign cand_reach = prefix_or(cand_pool);
+  assign cand_gnt   = cand_pool & ~(cand_reach << 1);
+  assign cand_valid = eligible != '0;
+
+  always_comb begin
+    cand_index = '0;
+    for (int n = 0; n < int'(NumNs); n++) begin
+      if (cand_gnt[n]) cand_index = cand_index | NsIndexWidth'(n);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) after_q <= '1;
+    else if (switch_ns) after_q <= cand_reach << 1;
+  end
 
   // A namespace held back only by its unseen picks keeps its turn, and one
   // that gets the turn while held back waits for it. Passing the turn on
@@ -170,8 +195,7 @@ module cbg_sq_dispatch
   // same share.
   assign cand = ns_t'(cand_index);
   assign room = 32'(out_count) + 32'(stage1_valid) + 32'(stage2_valid) < OutDepth;
-  assign current_turn = current_valid_q && eligible[current_q]
-      && (deficit_q[current_q] >= deficit_t'(head_q[current_q].cost));
+  assign current_turn = current_valid_q && eligible[current_q] && funded[current_q];
   assign current_ok = current_turn && unblocked[current_q];
   assign switch_ns = room && !current_turn && cand_valid;
 
@@ -259,10 +283,16 @@ module cbg_sq_dispatch
         end
 
         // Deficit
+        // A holder that loses the turn while it could still pay for its head
+        // lost eligibility, and it gives up the deficit. Kept, it would get
+        // a quantum on top at its next turn, and a namespace whose bucket
+        // runs dry every turn would save up to the counter's maximum.
         if (room && current_ok && current_q == ns_t'(n)) begin
           deficit_q[n] <= deficit_q[n] - deficit_t'(head_q[n].cost);
         end else if (switch_ns && cand == ns_t'(n)) begin
           deficit_q[n] <= cand_ok ? cand_sum - deficit_t'(head_q[n].cost) : cand_sum;
+        end else if (switch_ns && current_valid_q && current_q == ns_t'(n) && funded[n]) begin
+          deficit_q[n] <= '0;
         end
         if (pop && count_q[n] == count_t'(1) && !add) deficit_q[n] <= '0;
       end
@@ -369,6 +399,30 @@ module cbg_sq_dispatch
   assert property (@(posedge clk) disable iff (!rst_n) !link_rd_en || !link_wr_en
                    || link_rd_addr != tail_q[append_ns])
   else $error("link read and write collide");
+
+  // Turn order and carried deficit
+  logic [NumNs-1:0] holder_bit;
+  logic [NumNs-1:0] after_holder;
+
+  assign holder_bit   = current_valid_q ? {{(NumNs - 1) {1'b0}}, 1'b1} << current_q : '0;
+  assign after_holder = prefix_or(holder_bit) << 1;
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cand_gnt))
+  else $error("more than one namespace granted");
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid == (cand_gnt != '0))
+  else $error("namespace grant out of step");
+  assert property (@(posedge clk) disable iff (!rst_n) current_valid_q |-> after_q == after_holder)
+  else $error("turn pointer not just past the holder");
+  assert property (@(posedge clk) disable iff (!rst_n) switch_ns && current_valid_q
+                   && (eligible & ~holder_bit) != '0 |-> cand != current_q)
+  else $error("turn handed back to its holder while another namespace is eligible");
+  for (genvar n = 0; n < NumNs; n++) begin : g_carry
+    assert property (@(posedge clk) disable iff (!rst_n) count_q[n] == '0 |-> deficit_q[n] == '0)
+    else $error("namespace %0d keeps a deficit with an empty list", n);
+    assert property (@(posedge clk) disable iff (!rst_n) count_q[n] != '0 && !holder_bit[n]
+                     |-> !funded[n])
+    else $error("namespace %0d can pay for its head outside its turn", n);
+  end
 `endif
 
 endmodule

@@ -63,8 +63,8 @@ module tb_dispatch_traffic
       .dispatch      (dispatch)
   );
 
-  // Eligibility is held or flickers in phases, so that namespaces lose it
-  // with deficit left and later spend that deficit while another one waits
+  // Eligibility is held or flickers in phases, so that turns also end through
+  // lost eligibility with deficit left
   int eligible_phase;
   logic [DispatchNs-1:0] flicker;
 
@@ -85,11 +85,13 @@ module tb_dispatch_traffic
     ns_longest_wait = 0;
 
     // Random weights only for this test, so that the others keep their
-    // random sequences. At least one weight is 2 or more, so that a turn can
-    // end with deficit left.
+    // random sequences. Namespace 0 gets a weight of 3, so that namespace 1
+    // can wait three picks and a turn can end with deficit left. Weights
+    // stay below 4 because the deficit counter is two bits wide at this
+    // cost width.
     #1;
     if (ns_enable) begin
-      dispatch_cfg[0].dispatch_weight = 8'(2 + pick(2));
+      dispatch_cfg[0].dispatch_weight = 8'd3;
       dispatch_cfg[1].dispatch_weight = 8'(pick(4));
     end
   end
@@ -116,7 +118,7 @@ module tb_dispatch_traffic
       slot = pick(int'(DispatchSlots));
       if (!slot_used[slot] && pick(3) != 0) begin
         append_valid = 1'b1;
-        append_ns = ns_t'(pick(int'(DispatchNs)));
+        append_ns = ns_t'(pick(3) == 0);
         append_slot = slot_t'(slot);
         append_cost = 1'b1;
         store_valid = 1'b1;
