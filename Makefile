@@ -23,6 +23,7 @@ LINT_WAIVERS := rtl/common/lint_waivers.vlt
 
 VERILATOR ?= verilator
 VERILATOR_JOBS ?= 2
+VERILATOR_TOP_JOBS ?= 6
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 	-LDFLAGS -lcrypto
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
@@ -69,20 +70,30 @@ $(foreach config,$(CONFIGS),elab-$(config)): elab-%:
 # file holds one line: PASS, FAIL, KNOWN (a listed known failure that failed)
 # or FIXED (one that passed), then simulator, testbench, test, seed and rc.
 test_lines = $(shell awk 'NF && $$1 !~ /^\#/ { n++; print n }' $(call tb_dir,$(1))/tests.txt 2>/dev/null)
-TEST_IDS := $(foreach sim,$(SIMULATORS),$(foreach tb,$(TESTBENCHES),\
+# The testbenches that take longest to compile start first, the top level
+# ahead of all
+TEST_FIRST := top sq_fetch index
+TEST_ORDER := $(foreach tb,$(TEST_FIRST),$(filter $(tb),$(TESTBENCHES))) $(filter-out $(TEST_FIRST),$(TESTBENCHES))
+TEST_IDS := $(foreach sim,$(SIMULATORS),$(foreach tb,$(TEST_ORDER),\
 	$(foreach line,$(or $(call test_lines,$(tb)),0),$(sim)/$(tb)/$(line))))
 TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TEST_IDS)))
 
 # Build of one testbench; the stamp says ok or failed, so its tests still run
-# and report the failure
+# and report the failure. Verilator builds carry the coverage counters.
+# Verilator's compile step takes its jobs from make's shared job slots, which
+# the unit builds hold by the time the top level is verilated. The top level
+# therefore leaves the slots and compiles on VERILATOR_TOP_JOBS jobs of its own.
+top_build_env = $(if $(filter top,$(word 2,$(subst /, ,$(1)))),MAKEFLAGS=)
+top_build_jobs = $(if $(filter top,$(word 2,$(subst /, ,$(1)))),$(VERILATOR_TOP_JOBS),$(VERILATOR_JOBS))
 $(BUILD)/test/%/build.stamp:
 	@set -u; sim=$(word 1,$(subst /, ,$*)); tb=$(word 2,$(subst /, ,$*)); \
 	dir=$(call tb_dir,$(word 2,$(subst /, ,$*))); out=$(@D); mkdir -p $$out; \
 	status=ok; \
 	for need in files.f tests.txt; do [ -f $$dir/$$need ] || status=failed; done; \
 	if [ $$status = ok ] && [ $$sim = verilator ]; then \
-	  $(VERILATOR) $(VERILATOR_TEST_FLAGS) -f $$dir/files.f --top-module tb_$$tb \
-	    -j $(VERILATOR_JOBS) -Mdir $$out/obj -o tb_$$tb > $$out/build.log 2>&1 || status=failed; \
+	  $(call top_build_env,$*) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS) \
+	    -f $$dir/files.f --top-module tb_$$tb -j $(call top_build_jobs,$*) \
+	    -Mdir $$out/obj -o tb_$$tb > $$out/build.log 2>&1 || status=failed; \
 	fi; \
 	echo $$status > $@
 
@@ -92,12 +103,13 @@ $(BUILD)/test/%.result: $$(dir $$@)build.stamp
 	dir=$(call tb_dir,$(word 2,$(subst /, ,$*))); out=$(@D); \
 	read -r test seed args <<< "$$(awk -v n=$$line 'NF && $$1 !~ /^#/ { k++; if (k == n) print }' $$dir/tests.txt)"; \
 	test=$${test:-missing}; seed=$${seed:-0}; args=$${args:-}; \
-	log=$$out/$$test.$$seed.log; \
+	log=$$out/$$test.$$seed.log; data=$$out/$$test.$$seed.dat; rm -f $$data; \
 	if [ "$$(cat $<)" != ok ]; then \
 	  echo "build failed, see $$out/build.log" > $$log; rc=1; \
 	elif [ $$sim = verilator ]; then \
 	  timeout $(TEST_TIMEOUT) $$out/obj/tb_$$tb +test=$$test +seed=$$seed \
-	    +verilator+seed+$$seed $(VERILATOR_RUN_FLAGS) $$args > $$log 2>&1 < /dev/null; rc=$$?; \
+	    +verilator+seed+$$seed $(VERILATOR_RUN_FLAGS) +verilator+coverage+file+$$data $$args \
+	    > $$log 2>&1 < /dev/null; rc=$$?; \
 	else \
 	  random_state=""; \
 	  if [ $$tb = top ]; then random_state="$(call sim_random_state,$$seed,cbg_top)"; fi; \
@@ -165,11 +177,14 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 # the layout top's synthesized netlist and the summary of the flow's reports
 PNR_UNITS := $(SYNTH_UNITS)
 PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
+# Largest units start first, so that the run does not end on one of them alone
+PNR_LARGE_UNITS := $(filter $(PNR_UNITS),sq_fetch index cq_post meta_cache prp_dma inflight)
+PNR_ORDER := $(addprefix pnr-,$(PNR_LARGE_UNITS)) pnr-gate $(addprefix pnr-,$(filter-out $(PNR_LARGE_UNITS),$(PNR_UNITS)))
 .PHONY: $(PNR_TARGETS) pnr-gate
 .PRECIOUS: $(BUILD)/pnr/%/syn/netlist.v $(BUILD)/pnr/%/flow.done
 $(BUILD)/pnr/%/syn/netlist.v $(BUILD)/pnr/gate/result.txt: SYNTH_THREADS = $(PNR_CORES)
 pnr:
-	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j2) $(PNR_TARGETS) pnr-gate || true
+	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j2) $(PNR_ORDER) || true
 	python3 syn/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
 	@grep -qx PASS $(BUILD)/pnr/gate/result.txt || { echo "make pnr: the gate-level test failed" >&2; exit 1; }
 $(PNR_TARGETS): pnr-%: $(BUILD)/pnr/%/equivalence.txt

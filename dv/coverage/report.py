@@ -10,6 +10,7 @@ import sys
 from collections import defaultdict
 
 KINDS = ("line", "branch", "all")
+SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh", ".f", ".vlt", ".c", ".h")
 
 # Counters that the top-level environment prints on its "cover:" lines, for
 # each cover point of the test plan. A point is hit when every counter named
@@ -42,59 +43,73 @@ def parse_args():
     parser.add_argument("--build", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--known-failures", default="")
     parser.add_argument("--test-plan", default="")
-    parser.add_argument("--testbenches", required=True)
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("results", nargs="+", help="result files of the Verilator test runs")
     return parser.parse_args()
 
 
 # Runs and their data
 
 
-def read_known_failures(path):
-    known = set()
-    if not path or not os.path.isfile(path):
-        return known
-    with open(path) as handle:
-        for text in handle:
-            fields = text.split()
-            if len(fields) >= 3 and not fields[0].startswith("#"):
-                if fields[2] in ("verilator", "any"):
-                    known.add((fields[0], fields[1]))
-    return known
+def collect_runs(results):
+    """Reads the result line that make test wrote for each Verilator run.
 
-
-def collect_runs(build, testbenches, known):
+    The line holds PASS, FAIL, KNOWN (a listed known failure that failed) or
+    FIXED (one that passed), then simulator, testbench, test, seed and rc. The
+    run's log and data file lie beside it, named after test and seed.
+    """
     runs = []
     problems = []
-    for bench in testbenches:
-        folder = os.path.join(build, bench)
-        status_file = os.path.join(folder, "build.status")
-        if not os.path.isfile(status_file):
-            problems.append(f"{bench}: no build record")
+    builds = {}
+    for result in results:
+        folder = os.path.dirname(result)
+        if folder not in builds:
+            stamp = os.path.join(folder, "build.stamp")
+            state = "missing"
+            if os.path.isfile(stamp):
+                with open(stamp) as handle:
+                    state = handle.read().strip()
+            builds[folder] = state
+            bench = os.path.basename(folder)
+            if state == "missing":
+                problems.append(f"{bench}: no build record")
+            elif state != "ok":
+                problems.append(f"{bench}: build {state}, see {os.path.join(folder, 'build.log')}")
+        if not os.path.isfile(result):
+            problems.append(f"{result}: the run reported no result")
             continue
-        with open(status_file) as handle:
-            status = handle.read().strip()
-        if status != "built":
-            problems.append(f"{bench}: {status}")
-        for result in sorted(glob.glob(os.path.join(folder, "runs", "*.result"))):
-            with open(result) as handle:
-                fields = handle.read().split()
-            verdict, _, test, seed = fields[:4]
-            data = result[: -len(".result")] + ".dat"
-            runs.append(
-                {
-                    "bench": bench,
-                    "test": test,
-                    "seed": seed,
-                    "passed": verdict == "PASS",
-                    "known": (bench, test) in known,
-                    "data": data if os.path.isfile(data) else None,
-                    "log": result[: -len(".result")] + ".log",
-                }
-            )
+        with open(result) as handle:
+            fields = handle.read().split()
+        if len(fields) < 5:
+            problems.append(f"{result}: unreadable result line")
+            continue
+        verdict, _, bench, test, seed = fields[:5]
+        stem = os.path.join(folder, f"{test}.{seed}")
+        runs.append(
+            {
+                "bench": bench,
+                "test": test,
+                "seed": seed,
+                "passed": verdict in ("PASS", "FIXED"),
+                "known": verdict == "KNOWN",
+                "data": stem + ".dat" if os.path.isfile(stem + ".dat") else None,
+                "log": stem + ".log",
+            }
+        )
     return runs, problems
+
+
+def newest_source(root):
+    """The newest RTL or testbench source, to catch data older than the code."""
+    newest = (0.0, None)
+    for folder in ("rtl", "dv"):
+        for base, _, files in os.walk(os.path.join(root, folder)):
+            for name in files:
+                if name.endswith(SOURCE_SUFFIXES) or name == "tests.txt":
+                    path = os.path.join(base, name)
+                    newest = max(newest, (os.path.getmtime(path), path))
+    return newest
 
 
 def parse_point(text):
@@ -331,21 +346,22 @@ def plan_counters(runs):
 def main():
     args = parse_args()
     root = os.getcwd()
-    benches = args.testbenches.split()
     failures = []
 
-    known = read_known_failures(args.known_failures)
-    runs, problems = collect_runs(args.build, benches, known)
+    runs, problems = collect_runs(args.results)
     failures.extend(problems)
+    source_time, source = newest_source(root)
     for run in runs:
         label = f"{run['bench']} {run['test']} {run['seed']}"
-        if run["known"] and not run["passed"]:
+        if run["known"]:
             print(f"coverage: {label} is a known failure and adds no data")
             continue
         if not run["passed"]:
             failures.append(f"{label}: test failed, see {run['log']}")
         elif not run["data"]:
             failures.append(f"{label}: passed but wrote no coverage data")
+        elif os.path.getmtime(run["data"]) < source_time:
+            failures.append(f"{label}: data is older than {relative(source, root)}, run make test again")
 
     used = [run["data"] for run in runs if run["passed"] and run["data"]]
     merged = os.path.join(args.build, "merged.dat")

@@ -87,24 +87,35 @@ is written to a new flash block or references a block already stored.
 The checks that CI runs:
 
 ```
-make lint test elab coverage formal
+make lint test elab coverage formal mutants
 ```
+
+`.ci/run` installs the packages they need and runs these targets one by one.
+Every target runs even when an earlier one fails, and the run ends with a
+table of the seconds each target took.
 
 `make lint` runs Verilator (`-Wall`) and slang on the full and the layout
 configuration. `make test` builds every unit testbench and the top-level
 testbench and runs every test on fixed seeds in Verilator and in the
 simulator. The top-level tests start the design from a random initial state
-in both. `make elab` reads the whole design into synthesis and refuses
-latches, combinational loops, undriven and multiply driven nets.
-`make coverage` measures line and branch coverage of the RTL against 90% (see
-`dv/coverage/README.rst`), and `make formal` runs the proofs in `formal/`.
-Outside CI, `make mutants` runs the planted faults of `dv/mutants/mutants.tsv`
-against their tests, `make model` runs the protocol models in `model/`,
-`make synth` runs synthesis and `make pnr` runs the layout flow, the
-equivalence checks and the gate-level test (see `syn/README.rst`). The
-commands of the team's synthesis, layout, simulation and equivalence tools
-are kept in `tools/`, whose README gives their versions and which tool runs
-each step.
+in both. The Verilator testbenches are built with line and branch counters,
+so each Verilator run also writes the coverage data of its test and
+`make coverage` compiles and runs nothing again. The top-level testbench takes longest to compile,
+so its build starts first and compiles on 6 jobs of its own
+(`VERILATOR_TOP_JOBS`), while the unit testbenches, split for 2 jobs each
+(`VERILATOR_JOBS`), compile within make's shared job slots. `make elab` reads the whole
+design into synthesis and refuses latches, combinational loops, undriven and
+multiply driven nets. `make coverage` merges the data of the Verilator runs
+and checks line and branch coverage of the RTL against 90% (see
+`dv/coverage/README.rst`). Run on its own, it first runs the Verilator tests
+that have no result yet. `make formal` runs the proofs in `formal/`, which CI
+starts one per core, and `make mutants` runs the planted faults of
+`dv/mutants/mutants.tsv` against their tests. Outside CI, `make model` runs
+the protocol models in `model/`, `make synth` runs synthesis and `make pnr`
+runs the layout flow, the equivalence checks and the gate-level test (see
+`syn/README.rst`). The commands of the team's synthesis, layout, simulation
+and equivalence tools are kept in `tools/`, whose README gives their versions
+and which tool runs each step.
 
 ## Documents
 
