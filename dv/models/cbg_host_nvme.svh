@@ -61,10 +61,10 @@ class cbg_host_nvme extends cbg_write_listener;
   int unsigned cq_doorbell_delay = 0;
   int unsigned cq_poll_gap = 0;
 
-  // Cycles allowed from a due CQE to its MSI-X request. An early request
-  // fails only the tests that set strict_early, and is a warning elsewhere.
+  // Cycles allowed from a due CQE to its MSI-X request. An early request is
+  // an error unless strict_early is cleared.
   int unsigned irq_slack = 16;
-  bit strict_early;
+  bit strict_early = 1;
   int unsigned late_interrupts;
   longint unsigned msix_port_busy;
   int unsigned early_interrupts;

@@ -105,6 +105,26 @@ module cbg_cq_post_irq
   // Vector state entries
   // ---------------------------------------------------------------------------
 
+  logic    taken_last;
+  vector_t taken_vector;
+  logic    arrive_counted;
+
+  // The host mux's B register delays every write response by a cycle, so a
+  // CQE whose response reached the pins two cycles before a take arrives here
+  // one cycle after it. Drop such an arrival, because the taken request has
+  // already signalled it.
+  assign arrive_counted = arrive_valid && !(taken_last && arrive_vector == taken_vector);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_last   <= 1'b0;
+      taken_vector <= '0;
+    end else begin
+      taken_last <= accepted;
+      if (accepted) taken_vector <= msix_vector;
+    end
+  end
+
   logic      [NumIndex-1:0] active;
   logic      [NumIndex-1:0] matching;
   logic      [   NumCq-1:0] due;
@@ -129,11 +149,12 @@ module cbg_cq_post_irq
       logic       starting;
 
       // A CQE that arrives in the cycle its vector's request is taken joins
-      // the signalled group rather than starting a new one. Its write
-      // response came two cycles before the take, and the request must cover it.
+      // the signalled group rather than starting a new one
       assign cleared[entry] = accepted && 32'(request_entry) == entry;
-      assign matching[entry] = arrive_valid && active[entry] && entry_vector[entry] == arrive_vector;
-      assign counting = matching[entry] || (arrive_valid && !any_match && 32'(arrive_cq) == entry);
+      assign matching[entry] = arrive_counted && active[entry] &&
+          entry_vector[entry] == arrive_vector;
+      assign counting = matching[entry] ||
+          (arrive_counted && !any_match && 32'(arrive_cq) == entry);
       assign starting = counting && !active[entry];
       assign due[entry] = active[entry] && (forced || unsignalled[entry] > 9'(count_limit) ||
           (time_limit != '0 && waited >= time_limit));
@@ -223,6 +244,11 @@ module cbg_cq_post_irq
   else $error("MSI-X request with nothing to signal");
   assert property (@(posedge clk) disable iff (!rst_n) msix_valid |-> msix_vector == entry_vector[request_entry])
   else $error("vector of a requested entry changed");
+
+  // No new group from the CQEs a take covered
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accepted |=> ##2 !(msix_valid && msix_vector == taken_vector))
+  else $error("vector requested again before a new CQE could arrive");
 
   // One entry per vector
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(matching))

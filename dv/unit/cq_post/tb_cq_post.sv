@@ -26,6 +26,8 @@ module tb_cq_post;
   int reset_after = 0;
   bit directed_coalesce = 0;
   bit ready_after_b = 0;
+  bit no_coalesce = 0;
+  bit b_hold = 0;
   bit share_vectors = 1;
   int ct_percent = 0;
   int hold_slack = 6;
@@ -189,6 +191,9 @@ module tb_cq_post;
       if (directed_coalesce) begin
         cq_count[q] = (i % 2 == 0) ? 3 : 200;
         cq_time[q]  = (i % 2 == 0) ? 0 : 2;
+      end else if (no_coalesce) begin
+        cq_count[q] = 0;
+        cq_time[q]  = 0;
       end else begin
         cq_count[q] = $urandom_range(0, 3);
         cq_time[q]  = ($urandom_range(0, 1) == 1) ? $urandom_range(1, 3) : 0;
@@ -846,7 +851,7 @@ module tb_cq_post;
       host_b_valid = 1'b0;
     end else if (!host_b_valid || b_taken) begin
       if (b_taken) void'(b_queue.pop_front());
-      host_b_valid = b_queue.size() > 0 && int'(cycle) >= b_queue[0].ready_at;
+      host_b_valid = !b_hold && b_queue.size() > 0 && int'(cycle) >= b_queue[0].ready_at;
       host_b.id = '0;
       host_b.resp = (host_b_valid && b_queue[0].error) ? 2'b10 : 2'b00;
     end
@@ -860,6 +865,8 @@ module tb_cq_post;
   // Unsignalled CQEs per vector, over every CQ with interrupts that uses it
   pending_cqe_t uncovered[1 << VectorW][$];
   bit signalled_b[int];
+  int b_cycles[$];
+  int take_cycles[$];
 
   always @(negedge clk) begin
     b_taken <= 1'b0;
@@ -875,6 +882,7 @@ module tb_cq_post;
       else if (cq_irq[entry.q] != 0) begin
         uncovered[cq_vector[entry.q]].push_back('{cycle, entry.q});
         signalled_b[int'(cycle)] = 1;
+        b_cycles.push_back(int'(cycle));
       end
     end
   end
@@ -1024,11 +1032,11 @@ module tb_cq_post;
     end
   end
 
-  // With ready_after_b, ready also comes exactly two cycles after each write
+  // With ready_after_b, ready also comes exactly one cycle after each write
   // response that counts, to hit the last response a request still covers
   always @(posedge clk) begin
     #1;
-    msix_ready = coin(msix_ready_percent) || (ready_after_b && signalled_b.exists(int'(cycle) - 2));
+    msix_ready = coin(msix_ready_percent) || (ready_after_b && signalled_b.exists(int'(cycle) - 1));
     if (signalled_b.exists(int'(cycle) - 4)) signalled_b.delete(int'(cycle) - 4);
   end
 
@@ -1044,8 +1052,9 @@ module tb_cq_post;
     end
   endfunction
 
-  // A request covers the CQEs whose write response came two or more cycles
-  // before it was taken
+  // A request covers the CQEs whose write response came one or more cycles
+  // before it was taken. In the top level the host mux's B register adds a
+  // cycle, which makes this the two cycles of the specification.
   int edge_takes = 0;
   always @(negedge clk) begin
     if (rst_n && msix_valid && msix_ready) begin
@@ -1055,13 +1064,14 @@ module tb_cq_post;
       automatic int count_limit;
       automatic int time_limit;
       msix_seen++;
+      take_cycles.push_back(int'(cycle));
       if (!vector_used.exists(v)) begin
         $error("MSI-X vector %0d that no CQ with interrupts uses", v);
         errors++;
       end else begin
-        while (covered < uncovered[v].size() && uncovered[v][covered].cycle <= int'(cycle) - 2) begin
+        while (covered < uncovered[v].size() && uncovered[v][covered].cycle <= int'(cycle) - 1) begin
           if (covered == 0) oldest = uncovered[v][0].cycle;
-          if (uncovered[v][covered].cycle == int'(cycle) - 2) edge_takes++;
+          if (uncovered[v][covered].cycle == int'(cycle) - 1) edge_takes++;
           covered++;
         end
         vector_limits(v, covered, count_limit, time_limit);
@@ -1111,6 +1121,41 @@ module tb_cq_post;
       end
     end
   end
+
+  // Pairs of CQEs on CQ 1 whose write responses come three cycles apart,
+  // with count 0, time 0 and MSI-X ready held high. The first CQE's request
+  // is taken one cycle after the second response, which covers it, so each
+  // pair must make exactly one request.
+  task automatic late_b_sequence();
+    for (int round = 0; round < 20; round++) begin
+      b_hold = 1;
+      b_cycles.delete();
+      take_cycles.delete();
+      ct_command('{chunk(0, 0, CtNone, 0)});
+      ct_command('{chunk(0, 0, CtNone, 0)});
+      wait (b_queue.size() == 2);
+      @(posedge clk);
+      #2;
+      b_queue[0].ready_at = int'(cycle) + 1;
+      b_queue[1].ready_at = int'(cycle) + 4;
+      b_hold = 0;
+      wait_idle_commands();
+
+      if (b_cycles.size() != 2 || b_cycles[1] - b_cycles[0] != 3) begin
+        $error("round %0d: write responses at %p, not three cycles apart", round, b_cycles);
+        errors++;
+      end else if (take_cycles.size() != 1) begin
+        $error("round %0d: %0d MSI-X requests taken at %p for write responses at %p", round,
+               take_cycles.size(), take_cycles, b_cycles);
+        errors++;
+      end else if (take_cycles[0] != b_cycles[1] + 1) begin
+        $error("round %0d: MSI-X taken at %0d, write responses at %p", round, take_cycles[0],
+               b_cycles);
+        errors++;
+      end
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Reset in mid-traffic
@@ -1227,6 +1272,13 @@ module tb_cq_post;
         b_delay_max = 3;
         irq_slack = 1200;
       end
+      "irq_late_b": begin
+        no_coalesce = 1;
+        commands_to_run = 0;
+        ready_percent = 100;
+        msix_ready_percent = 100;
+        discard_percent = 0;
+      end
       "b_error": b_error_percent = 5;
       "backpressure": begin
         ready_percent = 25;
@@ -1281,6 +1333,7 @@ module tb_cq_post;
     if (test_name == "ct_hold") ct_hold_sequence();
     if (test_name == "ct_lists") ct_lists_sequence();
     if (test_name == "ct_mode") ct_mode_sequence();
+    if (test_name == "irq_late_b") late_b_sequence();
 
     // Doorbells the DUT must refuse
     db_queue.push_back('{qid: 8'(1), value: qptr_t'(cq_size[1] + 1)});
@@ -1363,7 +1416,7 @@ module tb_cq_post;
     end
 
     if (ready_after_b && edge_takes < 20) begin
-      $error("only %0d requests were taken two cycles after a write response", edge_takes);
+      $error("only %0d requests were taken one cycle after a write response", edge_takes);
       errors++;
     end
 

@@ -1,0 +1,94 @@
+Command completion (cbg_cq_post)
+================================
+
+The unit turns task results into CQEs and MSI-X requests. Every command slot
+has a record that counts the command's task results. When the split and all
+tasks (or the admin answer) are in, the command waits on its CQ's list, its
+CQE is written to host memory and the slot is freed once the CQE's write
+response is back. Results of constant-time commands may be held before they
+reach the record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Role
+   * - ``cbg_cq_post_hold``
+     - Constant-time holds, one linked list per domain and class.
+   * - ``cbg_cq_post_record``
+     - Per-slot command records, one update a cycle.
+   * - ``cbg_cq_post_queue``
+     - Queue table, head doorbells, per-CQ lists and the CQE writes.
+   * - ``cbg_cq_post_irq``
+     - Interrupt coalescing per MSI-X vector.
+
+Interrupt coalescing
+--------------------
+
+Each CQE whose write response came back without error counts toward the
+vector of its CQ, if the CQ has interrupts enabled. The vector keeps a state
+entry while it has unsignalled CQEs. We use the entry that already holds the
+vector, else the entry of the CQ itself, so CQs that share a vector share one
+count and one timer. The entry remembers the smallest count and the shortest
+nonzero time of the CQs it has counted. It is due when it holds more CQEs
+than that count, when its oldest CQE has waited that many ticks of 256
+cycles, or when firmware has written word 3 of the CQ whose CQE started it.
+A round-robin arbiter picks among due entries, and the request register holds
+the vector until ``msix_ready``.
+
+A write response reaches the entry two edges after the unit sees it (one
+register in the queue, one for the CQ settings). The entry is cleared when
+its request is taken, and a CQE that arrives at that same edge joins the
+taken group. The host mux in the top level puts a further register on the B
+channel, so a CQE whose response was at the pins two cycles before the take
+arrives one edge after the take. We drop that arrival rather than start a new
+group with it, because the host already sees the CQE and the request just
+taken covers it. A CQE that arrives later starts the next group as usual.
+The drop relies on the mux's B register (``HostRegs`` set, as in
+``cbg_top``). Without it, a CQE whose response came one cycle before the take
+would also count as covered, although the specification puts it in the next
+group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Write response before the take
+     - Group
+   * - Two or more cycles at the pins (one or more at the unit)
+     - Taken group
+   * - One cycle or none at the pins (none at the unit)
+     - Next group
+
+Numbers for verification
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Count trigger
+     - count + 1 CQEs in the group
+   * - Time tick
+     - 256 cycles
+   * - Write response at the unit to the earliest request of a new group
+     - 3 cycles
+   * - Cycles after a take without a request of the same vector
+     - 3
+
+Tests
+-----
+
+The unit testbench (``dv/unit/cq_post``) drives task results and the host
+side, and checks every CQE, every freed slot and every MSI-X request. A
+request must cover at least one CQE whose write response came one or more
+cycles before the take, meet the count or time of the CQs behind it, and no
+group may stay unsignalled past its limits. ``irq_edge`` raises
+``msix_ready`` one cycle after write responses, so that the last response a
+request covers is hit often. ``irq_late_b`` writes pairs of CQEs on one CQ
+with count 0 and time 0, their responses three cycles apart and ready held
+high, so the first request is taken one cycle after the second response. Each
+pair must make exactly one request.
