@@ -17,8 +17,11 @@ pnr_synth_run = export SYNTH_STAGES=$(abspath $(2))/stages; $(call synth_run,$(1
 # floorplan has the virtual port clock of the SDC follow the clock tree; the
 # setting is kept in the database for every later step. PNR_ALIGN_VIRTUAL_CLOCKS=1,
 # given to the flow's make, did not reach laypnr (LPN-0034 at clock tree synthesis).
+# The flow's make runs serially and stops at the first error: its rules name
+# the .sdc of floorplan and global route with no recipe, so a parallel or
+# keep-going make gives up on them before the step that writes them has run.
 # Arguments: unit, top, netlist, flow folder.
-pnr_flow_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+pnr_flow_run = $(MAKE) -j1 --no-keep-going --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) \
 	DESIGN_NAME=$(2) DESIGN_NICKNAME=$(1) WORK_HOME=$(abspath $(4)) \
 	SYNTH_NETLIST_FILES=$(abspath $(3)) \
