@@ -11,7 +11,10 @@ CBG_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
 export ADDITIONAL_LEFS = $(foreach macro,$(CBG_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CBG_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Every macro keeps 5 um free of cells, to leave the wires to its M4 pins some
+# room beside the supply straps
+export MACRO_PLACE_HALO = 5 5
 
 # Corners. The macros have one Liberty view, so both corners share it.
 export CORNER = WC
@@ -25,12 +28,27 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# Units with 40 or more macros get a larger core, so that the wires to the
+# macro pins find tracks between the macros
+ifneq ($(filter $(DESIGN_NICKNAME),cq_post meta_cache sq_fetch),)
+export CORE_UTILIZATION = 35
+endif
+
 # Pins on every track, because the units' configuration and table ports run
 # to several thousand bits on small dies
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Repair every failing end, not only the worst ones
 export TNS_END_PERCENT = 100
+
+# The virtual port clock has one latency for both corners, up to the latest
+# arrival of the tree at WC, while the tree is shorter at BC, and the gap
+# grows after routing, when no repair runs. The macros of chunk_buf make its
+# tree the deepest, and its output ports missed hold at BC by 24 ps, so its
+# hold is repaired to 50 ps.
+ifeq ($(DESIGN_NICKNAME),chunk_buf)
+export HOLD_SLACK_MARGIN = 50
+endif
 
 # Cells, area, slack per corner and unrouted nets for the summary
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_report.tcl

@@ -54,9 +54,11 @@ def unit_line(build, unit):
         missing.append("5_2_route.log:violations")
 
     proof_file = build / unit / "equivalence.txt"
-    proof = proof_file.read_text().split()[0] if proof_file.exists() else None
+    proof_words = proof_file.read_text().split() if proof_file.exists() else []
+    proof = proof_words[0] if proof_words else None
     if proof is None:
         missing.append("equivalence.txt")
+    proof_seconds = next((int(word.split("=")[1]) for word in proof_words if word.startswith("seconds=")), 0)
 
     if missing:
         return f"{unit:<11} missing: {', '.join(missing)}", False
@@ -74,7 +76,7 @@ def unit_line(build, unit):
     )
     line = (
         f"{unit:<11} {int(figures['cells']):>8} {figures['area']:>9.0f} {slacks} "
-        f"{drc:>4} {int(figures['unrouted']):>4} {proof:<5} {flow_seconds(logs) / 60:>5.1f}"
+        f"{drc:>4} {int(figures['unrouted']):>4} {proof:<5} {flow_seconds(logs) / 60:>5.1f} {proof_seconds / 60:>5.1f}"
     )
     return line, met
 
@@ -83,9 +85,9 @@ def main():
     if len(sys.argv) < 3:
         sys.exit("usage: pnr_report.py BUILD_DIR UNIT...")
     build = Path(sys.argv[1])
-    print("Worst/total slack in ps: WC setup, WC hold, BC setup, BC hold")
+    print("Worst/total slack in ps: WC setup, WC hold, BC setup, BC hold. Times in minutes.")
     print(f"{'unit':<11} {'cells':>8} {'area_um2':>9} {'slack (WNS/TNS) per corner':<75} {'drc':>4} "
-          f"{'open':>4} {'equiv':<5} {'min':>5}")
+          f"{'open':>4} {'equiv':<5} {'flow':>5} {'equiv':>5}")
     failed = []
     for unit in sys.argv[2:]:
         line, met = unit_line(build, unit)
