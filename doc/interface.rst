@@ -529,6 +529,16 @@ Queues and resources
   round robin, or weighted round robin with the urgent class strictly first.
   An eligible SQ is granted within a bound of one round over the other
   eligible SQs.
+- The namespace dispatcher, the SHA farm's dispatcher and the back end's
+  command scheduler run deficit round robin. The quantum is the weight (a
+  weight of 0 counts as 1), in 4 KiB units for the namespace dispatcher, in
+  chunks for the SHA farm and in commands for the back end. The SHA farm and
+  the back end pick a domain first and then a namespace of that domain. A
+  namespace or domain that is eligible and has work waiting sees at most one
+  quantum of every other eligible namespace or domain for each quantum it
+  needs before it is served. In the back end a domain is eligible only while
+  it has credit left. A namespace that loses eligibility during its turn
+  gives up the rest of its deficit.
 - An SQ is fetched only while its CQ has room for every command fetched for
   that CQ, over all SQs that use it, whose CQE the host has not consumed. A
   full CQ therefore holds only its own completions.

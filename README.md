@@ -138,6 +138,8 @@ target that produced it. Requirements' targets are shown as given there.
 | Four saturating namespaces weighted 8:4:2:1, share over 100,000 cycles | each within 5% of its share | worst 0.5% off in one domain, 1.3% in four domains (simulator) | `make test`, top `perf_fairness`, `perf_fairness_domains` |
 | 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | 599 to 692 cycles, +15.5% (simulator) | `make test`, top `perf_read_isolation` |
 | Constant-time mode, duplicate against unique mean latency | under 2% apart | 5,678 and 5,684 cycles, 0.10% apart (simulator) | `make test`, top `perf_constant_time` |
+| Constant-time mode in verify mode, where duplicates are the slower class and unique chunks are held | under 2% apart | 7,277 and 7,291 cycles, 0.18% apart (simulator) | `make test`, top `perf_constant_time_verify` |
+| Constant-time mode, commands of 2 to 8 chunks | under 2% apart | 5,539 and 5,493 cycles, 0.83% apart (simulator) | `make test`, top `perf_constant_time_multi` |
 | Constant-time mode, a guessed write of content another tenant holds against one it does not | under 2% apart | 5,228 and 5,319 cycles, 1.71% apart (simulator) | `make test`, top `ct_waited_guess` |
 | SHA farm, 24 engines busy | | 4,225 cycles per chunk per engine, 23.27 bytes per cycle | `make test`, `sha_farm` `back_to_back` |
 | Host read stream into chunk buffers | | 63.1 bytes per cycle | `make test`, `prp_dma` `throughput` |
@@ -147,8 +149,8 @@ target that produced it. Requirements' targets are shown as given there.
 | Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | met by `map_ref`, `sha_farm`, `backend` and `qos`; `chunk_buf` misses hold at the fast corner by 24 ps; `cq_post` did not route; see `syn/README.rst` for every figure and for the units not run | the steps of `make pnr`, run one by one |
 | Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes, every control output known after reset | the gate-level step of `make pnr` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the pipeline model is unchanged and its runs were not repeated | `make model` |
-| Formal proofs | | digest table, SQ arbiter, chunk-buffer bank wait and host mux write order proved; free ring to depth 9 | `make formal` |
-| Mutants | 30 drawn, survivors need a test or an equivalence proof | 13 rows rerun on this revision (the rows whose lines moved, and the survivors): 7 survive (M01, M06, M11, M12, M18, M20, M21) | `make mutants` |
+| Formal proofs | | 8 of 8 pass: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
+| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38); 8 rows left the table (6 refused by lint, 2 lines gone) and 8 were drawn in their place | `make mutants` |
 | CI run (`.ci/run`) on this machine, 8 cores, with other jobs running | 30 minutes | lint and test took 31 minutes on the revision before the last fixes (that run stopped at its test failures); elab, coverage and formal were run on their own | `.ci/run` |
 
 The performance figures come from simulator runs of this revision with the
@@ -160,12 +162,6 @@ and fails if a target is missed in either.
 Each line gives the issue and its reason or state.
 
 Features not built, failing tests and open checks:
-- `mshr_cap_isolation` fails in Verilator and is on the known-failures list:
-  a hit reader's 99th-percentile latency grows 35.6% beside a miss flood of a
-  domain capped at one MSHR (12.5% in the simulator), against the 25% rule the
-  test takes from the read-isolation target. The flood also competes at the
-  flash back end and the host DMA port. The specification gives no figure
-  for this case.
 - `make pnr` is not complete. Of the eleven units, `map_ref`, `sha_farm`,
   `backend` and `qos` pass every check; `chunk_buf` misses hold at the fast
   corner by 24 ps (the port clock latency is one figure for both corners);
@@ -175,24 +171,24 @@ Features not built, failing tests and open checks:
   The units were run on an earlier revision, step by step, not by one
   `make pnr` call. The gate-level test covers the layout top only, because
   the full netlist (1.33 million cells) is too slow to simulate.
-- `make mutants` is not in CI. Seven of the 30 mutants survive (M01, M06,
-  M11, M12, M18, M20, M21). Reading them shows each to be equivalent or an
-  out-of-range select (bits truncated on assignment, a select feeding only an
-  unused signal, a write past the last port, an ID bit the mux overwrites, a
-  default nothing reads); no equivalence proof finished, so none is waived,
-  and only 13 rows were rerun on this revision.
-- Formal: the free-ring proof is bounded at depth 9, short of a full wrap of
-  the ring (20 steps at the proof's size). The SHA farm's domain dispatcher
-  proof does not finish in its time limit, and the namespace dispatcher and
-  the back end's domain dispatcher have no proof of their wait bound. The
-  RTL's own `|->` assertions run only in simulation.
+- Two mutants are waived as equivalent (M11 and M38). Their eqy proofs take
+  20 to 35 minutes each, so CI does not rerun them; they were run on the
+  current text of both modules.
+- The proofs run at small sizes: a 5-entry free ring with 2-bit values, the
+  SHA dispatcher with 4 namespaces in 3 domains, the namespace dispatcher
+  with 2 namespaces of unit cost, and the back end with 4 namespaces in 2
+  domains. The invariants of the induction proofs name RTL registers, so a
+  rename breaks them. The RTL's own `|->` assertions run only in simulation.
 - The protocol models check the full mix of task kinds at two tasks only,
   and at three tasks verify mode never meets reads or partial writes. They
   leave out DRAM error responses. The store runs take up to 276 s of their
   300 s limit on a loaded eight-core machine.
-- Constant-time mode is tested at the top level in trust mode with
-  single-chunk writes only; verify mode and multi-chunk writes have unit tests
-  only.
+- Constant-time mode has no top-level test of verify mode with multi-chunk
+  writes. A multi-chunk command completes with its slowest chunk, so unique
+  commands of 2 to 8 chunks come out 0.2% to 0.8% slower than duplicates,
+  and the gap grows with the spread of flash latency. After a change of load
+  the means take about 64 chunks per class to follow, and the 2% target can
+  be missed until then.
 - The testbenches are not linted with slang (the RTL is).
 
 Design limits:
@@ -209,9 +205,12 @@ Design limits:
   the means are not readable by firmware.
 - A CQ's vector may be changed only while the CQ is disabled; otherwise its
   waiting CQEs can be signalled on the old vector.
-- A domain at its MSHR cap parks up to its cap in further misses; past that
-  its next request holds the port, so domains stay fully apart only while
-  twice the sum of their caps is at most 32. A ninth outstanding whole-cache
+- A domain at its MSHR cap parks up to its cap in further misses, and its
+  further reads and writes wait in four slots per cache port, so other
+  domains' requests pass. Only with all four slots of a port taken is that
+  port held. A request to a line that has a waiting request waits for it,
+  even from another domain (block-table lines are shared). The slots add
+  about 4,500 flops in the layout configuration. A ninth outstanding whole-cache
   write-back, or a line write-back with no free waiter, is held at its port.
   The cache replaces by a rotating pointer, not LRU, and a fill error drops
   the writes queued on that line and answers them with an error.
@@ -226,7 +225,17 @@ Design limits:
   token buckets have not seen, so a bucket is overshot by at most two
   commands. The bound relies on the buckets' three-cycle lag, which no check
   spans across the two units. A namespace waiting only for that count keeps
-  its turn, and no other namespace is dispatched meanwhile.
+  its turn, and no other namespace is dispatched meanwhile. A holder whose
+  `cmd_ns_ready` drops for a cycle while another namespace is eligible gives
+  up the rest of its quantum, so flickering back-pressure can lower its
+  share.
+- The back end's round robin wraps at the width of its fields, which is right
+  only for 16 domains and a power-of-two namespace count, as in both shipped
+  configurations.
+- A CQE whose write response reaches `cbg_cq_post` in the cycle after an
+  MSI-X request of its vector is taken counts as covered by that request.
+  This matches the specification's two cycles at the pins only with the host
+  mux's register on the B channel, which `cbg_top` always builds.
 - Weighted round robin skips an SQ that has a fetch in flight, so the weights
   shape the shares only while more SQs are backlogged than the 16 fetch tags
   can serve.
