@@ -145,9 +145,9 @@ target that produced it. Requirements' targets are shown as given there.
 | Host read stream into chunk buffers | | 63.1 bytes per cycle | `make test`, `prp_dma` `throughput` |
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
 | Line and branch coverage of the RTL | 90% | 99.6% of lines, 99.0% of branches, all 8 test-plan cover points hit (the run on this RTL failed only on `dram_errors` and `mshr_cap_isolation`, whose check was then relaxed as the specification allows and which was then listed, respectively) | `make coverage` |
-| Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | 1.33 million cells, 296,000 flops, 401 macros, 705,800 square micrometres; the layout estimate meets 3.0 ns by 53 ps. Measured before the changes of this revision to `cbg_inflight`, `cbg_meta_cache`, `cbg_index`, `cbg_map_ref`, `cbg_cq_post` and `cbg_prp_dma`, and not rerun since | `make synth` |
-| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | met by `map_ref`, `sha_farm`, `backend` and `qos`; `chunk_buf` misses hold at the fast corner by 24 ps; `cq_post` did not route; see `syn/README.rst` for every figure and for the units not run | the steps of `make pnr`, run one by one |
-| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes, every control output known after reset | the gate-level step of `make pnr` |
+| Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | 1.46 million cells, 321,000 flops, 405 macros, 727,400 square micrometres; the layout estimate meets 3.0 ns by 59 ps | `make synth-full` |
+| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call over all eleven units: `backend`, `index`, `inflight`, `map_ref`, `meta_cache`, `qos` and `sha_farm` meet every figure and are proved equal to their RTL; `chunk_buf` routes clean and is proved equal but misses hold at the fast corner (best figure 24 ps short); `cq_post`, `prp_dma` and `sq_fetch` end routing with DRC violations; see `syn/README.rst` | `make pnr` |
+| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 978,638 cells, every control output known after reset | `make pnr` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the pipeline model is unchanged and its runs were not repeated | `make model` |
 | Formal proofs | | 8 of 8 pass: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
 | Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38); 8 rows left the table (6 refused by lint, 2 lines gone) and 8 were drawn in their place | `make mutants` |
@@ -162,15 +162,16 @@ and fails if a target is missed in either.
 Each line gives the issue and its reason or state.
 
 Features not built, failing tests and open checks:
-- `make pnr` is not complete. Of the eleven units, `map_ref`, `sha_farm`,
-  `backend` and `qos` pass every check; `chunk_buf` misses hold at the fast
-  corner by 24 ps (the port clock latency is one figure for both corners);
-  `cq_post` ends routing with 3,217 DRC violations and 36 open nets at its
-  macros' pins; `index` and `cq_post` were last run with an earlier SDC; and
-  `inflight`, `meta_cache`, `prp_dma` and `sq_fetch` have not been laid out.
-  The units were run on an earlier revision, step by step, not by one
-  `make pnr` call. The gate-level test covers the layout top only, because
-  the full netlist (1.33 million cells) is too slow to simulate.
+- `make pnr` fails. One call laid out all eleven units on an earlier
+  revision (before the cache's waiting slots, the dispatcher and interrupt
+  changes and the split of the back-end scheduler). Two attempts each left
+  these misses: `chunk_buf` misses hold at the fast corner, 24 ps short at
+  best, because the port clock has one latency for both corners; `cq_post`
+  (3,217 DRC violations at best), `sq_fetch` (5,504) and `prp_dma` (520) end
+  routing with spacing violations on M4 at the pins of their
+  `fakeregfile_128x64` macros, which a wider halo and a larger core did not
+  clear. The gate-level test covers the layout top only, because the full
+  netlist (1.46 million cells) is too slow to simulate.
 - Two mutants are waived as equivalent (M11 and M38). Their eqy proofs take
   20 to 35 minutes each, so CI does not rerun them; they were run on the
   current text of both modules.
