@@ -144,14 +144,14 @@ target that produced it. Requirements' targets are shown as given there.
 | SHA farm, 24 engines busy | | 4,225 cycles per chunk per engine, 23.27 bytes per cycle | `make test`, `sha_farm` `back_to_back` |
 | Host read stream into chunk buffers | | 63.1 bytes per cycle | `make test`, `prp_dma` `throughput` |
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
-| Line and branch coverage of the RTL | 90% | 99.6% of lines, 99.0% of branches, all 8 test-plan cover points hit (the run on this RTL failed only on `dram_errors` and `mshr_cap_isolation`, whose check was then relaxed as the specification allows and which was then listed, respectively) | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.6% of lines, 99.1% of branches, all 8 test-plan cover points hit, from the 314 Verilator runs of `make test` | `make coverage` |
 | Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | 1.46 million cells, 321,000 flops, 405 macros, 727,400 square micrometres; the layout estimate meets 3.0 ns by 59 ps | `make synth-full` |
 | Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call over all eleven units: `backend`, `index`, `inflight`, `map_ref`, `meta_cache`, `qos` and `sha_farm` meet every figure and are proved equal to their RTL; `chunk_buf` routes clean and is proved equal but misses hold at the fast corner (best figure 24 ps short); `cq_post`, `prp_dma` and `sq_fetch` end routing with DRC violations; see `syn/README.rst` | `make pnr` |
 | Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 978,638 cells, every control output known after reset | `make pnr` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the pipeline model is unchanged and its runs were not repeated | `make model` |
-| Formal proofs | | 8 of 8 pass: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
-| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38); 8 rows left the table (6 refused by lint, 2 lines gone) and 8 were drawn in their place | `make mutants` |
-| CI run (`.ci/run`) on this machine, 8 cores, with other jobs running | 30 minutes | lint and test took 31 minutes on the revision before the last fixes (that run stopped at its test failures); elab, coverage and formal were run on their own | `.ci/run` |
+| Formal proofs | | 8 of 8 pass in 29 s on 8 jobs: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
+| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38), in 50 s on 8 jobs; 8 rows left the table (6 refused by lint, 2 lines gone) and 8 were drawn in their place | `make mutants` |
+| CI run (`.ci/run`) on this machine, 8 cores | 30 minutes | 40 minutes with layout, equivalence and synthesis jobs running beside it (load 8 to 35): lint 46 s, test 2,238 s (628 runs pass, no known failures), elab 6 s, coverage 8 s, formal 29 s, mutants 50 s | `.ci/run` |
 
 The performance figures come from simulator runs of this revision with the
 seeds of `dv/top/tests.txt`; `make test` runs the same tests in Verilator too
@@ -244,6 +244,7 @@ Design limits:
   engine streams one task at a time (60.2 bytes per cycle).
 - `cbg_index.sv` holds about 640 lines of logic and `cbg_prp_split.sv` about
   600, at the split limit.
-- The index testbench's Verilator build is the longest of the suite. The
-  suite has grown past the 30-minute aim for a CI run: lint and test alone
-  took 31 minutes, and coverage reruns every test.
+- The CI run took 40 minutes on a loaded machine, past the 30-minute aim.
+  `make test` is nearly all of it: the coverage counters roughly double the
+  C++ compile time of the top-level testbench and add 14% to 25% to each
+  Verilator run, and every test runs in both simulators.
