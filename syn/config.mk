@@ -50,5 +50,13 @@ ifeq ($(DESIGN_NICKNAME),chunk_buf)
 export HOLD_SLACK_MARGIN = 50
 endif
 
+# The macro placer puts register-file pins on the M4 tracks in y but not in x.
+# Where an M5 track runs over a pin, the router drops its via onto the pin and
+# the minimum-area patch breaks the spacing rules, so these units shift their
+# register files half an M5 pitch off the tracks before detailed routing.
+ifneq ($(filter $(DESIGN_NICKNAME),cq_post prp_dma sq_fetch),)
+export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_grid.tcl
+endif
+
 # Cells, area, slack per corner and unrouted nets for the summary
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_report.tcl

@@ -146,7 +146,7 @@ target that produced it. Requirements' targets are shown as given there.
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
 | Line and branch coverage of the RTL | 90% | 99.6% of lines, 99.1% of branches, all 8 test-plan cover points hit, from the 314 Verilator runs of `make test` | `make coverage` |
 | Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | 1.46 million cells, 321,000 flops, 405 macros, 727,400 square micrometres; the layout estimate meets 3.0 ns by 59 ps | `make synth-full` |
-| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call over all eleven units: `backend`, `index`, `inflight`, `map_ref`, `meta_cache`, `qos` and `sha_farm` meet every figure and are proved equal to their RTL; `chunk_buf` routes clean and is proved equal but misses hold at the fast corner (best figure 24 ps short); `cq_post`, `prp_dma` and `sq_fetch` end routing with DRC violations; see `syn/README.rst` | `make pnr` |
+| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call over all eleven units: `backend`, `index`, `inflight`, `map_ref`, `meta_cache`, `qos` and `sha_farm` meet every figure and are proved equal to their RTL; `prp_dma` does too on a second attempt with its macros shifted off the M5 tracks; `chunk_buf` routes clean and is proved equal but misses hold at the fast corner (best figure 24 ps short); `cq_post` (90 DRC at best) and `sq_fetch` (5,504) do not route clean; see `syn/README.rst` | `make pnr`, and its flow steps by hand for the second attempt |
 | Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 978,638 cells, every control output known after reset | `make pnr` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the pipeline model is unchanged and its runs were not repeated | `make model` |
 | Formal proofs | | 8 of 8 pass in 29 s on 8 jobs: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
@@ -164,14 +164,17 @@ Each line gives the issue and its reason or state.
 Features not built, failing tests and open checks:
 - `make pnr` fails. One call laid out all eleven units on an earlier
   revision (before the cache's waiting slots, the dispatcher and interrupt
-  changes and the split of the back-end scheduler). Two attempts each left
-  these misses: `chunk_buf` misses hold at the fast corner, 24 ps short at
-  best, because the port clock has one latency for both corners; `cq_post`
-  (3,217 DRC violations at best), `sq_fetch` (5,504) and `prp_dma` (520) end
-  routing with spacing violations on M4 at the pins of their
-  `fakeregfile_128x64` macros, which a wider halo and a larger core did not
-  clear. The gate-level test covers the layout top only, because the full
-  netlist (1.46 million cells) is too slow to simulate.
+  changes and the split of the back-end scheduler). `chunk_buf` misses hold
+  at the fast corner, 24 ps short at best over two attempts, because the port
+  clock has one latency for both corners. The units with `fakeregfile_128x64`
+  macros ended routing with M4 violations at the macros' pins. Shifting the
+  macros half an M5 pitch off the tracks before detailed routing, run by hand
+  from the call's global routes, made `prp_dma` pass every check and took
+  `cq_post` from 3,827 to 90 violations (its best figure, with no timing
+  figures and an equivalence check that gave no answer). `sq_fetch` was laid
+  out once (5,504 violations) and not again with the shift, and no whole call
+  has run with it. The gate-level test covers the layout top only, because
+  the full netlist (1.46 million cells) is too slow to simulate.
 - Two mutants are waived as equivalent (M11 and M38). Their eqy proofs take
   20 to 35 minutes each, so CI does not rerun them; they were run on the
   current text of both modules.
