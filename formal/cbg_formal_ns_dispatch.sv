@@ -139,7 +139,7 @@ module cbg_formal_ns_dispatch
     for (int ns = 0; ns < int'(NumNs); ns++) begin
       logic after;
       after = !u_dut.current_valid_q || 32'(ns) > 32'(u_dut.current_q);
-      if (u_dut.after_q[ns] != after) turns_ok = 1'b0;
+      if (u_dut.u_ns_rr.mask_q[ns] != after) turns_ok = 1'b0;
     end
 
     for (int ns = 0; ns < int'(NumNs); ns++) begin

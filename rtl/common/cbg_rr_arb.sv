@@ -2,9 +2,12 @@
 // is combinational from the requests (no added latency); the priority search
 // is a log-depth prefix OR, so 129 requesters fit one 3.0 ns stage. After an
 // accepted grant the winner drops to lowest priority, unless hold is asserted,
-// in which case it keeps top priority for as long as it requests.
+// in which case it keeps top priority for as long as it requests. With
+// HoldGrant clear the pointer moves only on an accepted grant, so between
+// accepts the grant follows the requests from just past the last winner.
 module cbg_rr_arb #(
     parameter  int unsigned Requesters = 4,
+    parameter  bit          HoldGrant  = 1'b1,
     localparam int unsigned IndexWidth = (Requesters > 1) ? $clog2(Requesters) : 1
 ) (
     input  logic                  clk,
@@ -50,7 +53,7 @@ module cbg_rr_arb #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= '1;
-    end else if (gnt_valid) begin
+    end else if (gnt_valid && (HoldGrant || accept)) begin
       mask_q <= (accept && !hold) ? (at_or_above << 1) : at_or_above;
     end
   end
@@ -67,12 +70,14 @@ module cbg_rr_arb #(
   else $error("grant index out of step");
 
   // Grant held until accepted
-  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid && !accept |=> !req[$past(
-      gnt_index
-  )] || gnt == $past(
-      gnt
-  ))
-  else $error("grant moved before it was accepted");
+  if (HoldGrant) begin : g_hold_check
+    assert property (@(posedge clk) disable iff (!rst_n) gnt_valid && !accept |=> !req[$past(
+        gnt_index
+    )] || gnt == $past(
+        gnt
+    ))
+    else $error("grant moved before it was accepted");
+  end
 `endif
 
 endmodule

@@ -78,10 +78,10 @@ module cbg_sq_dispatch
   logic                           link_wr_en;
 
   logic       [        NumNs-1:0] eligible;
-  logic       [        NumNs-1:0] after_q;
-  logic       [        NumNs-1:0] cand_pool;
-  logic       [        NumNs-1:0] cand_reach;
+  // Only the grant index is used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [        NumNs-1:0] cand_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           cand_valid;
   logic       [ NsIndexWidth-1:0] cand_index;
   ns_t                            cand;
@@ -147,16 +147,6 @@ module cbg_sq_dispatch
     end
   end
 
-  // Bit i is set when any of bits 0 to i is set
-  function automatic logic [NumNs-1:0] prefix_or(input logic [NumNs-1:0] value);
-    logic [NumNs-1:0] result;
-    result = value;
-    for (int span = 1; span < int'(NumNs); span = span * 2) begin
-      result = result | (result << span);
-    end
-    return result;
-  endfunction
-
   // Deficit round robin
   always_comb begin
     for (int n = 0; n < int'(NumNs); n++) begin
@@ -167,27 +157,24 @@ module cbg_sq_dispatch
   end
 
   // Next turn
-  // The search starts after the holder and wraps, so the holder comes back
-  // only when no other namespace is eligible. Unlike the common round-robin
-  // arbiter, the pointer moves only when the turn changes hands, because a
-  // grant that follows the requests between turns can land on the holder
-  // and give it a second quantum while another namespace waits.
-  assign cand_pool  = ((eligible & after_q) != '0) ? (eligible & after_q) : eligible;
-  assign cand_reach = prefix_or(cand_pool);
-  assign cand_gnt   = cand_pool & ~(cand_reach << 1);
-  assign cand_valid = eligible != '0;
-
-  always_comb begin
-    cand_index = '0;
-    for (int n = 0; n < int'(NumNs); n++) begin
-      if (cand_gnt[n]) cand_index = cand_index | NsIndexWidth'(n);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) after_q <= '1;
-    else if (switch_ns) after_q <= cand_reach << 1;
-  end
+  // The pointer moves only when the turn changes hands, so the search starts
+  // just past the holder and the holder comes back only when no other
+  // namespace is eligible. A pointer that followed the grant between turns
+  // could land on the holder and give it a second quantum while another
+  // namespace waits.
+  cbg_rr_arb #(
+      .Requesters(NumNs),
+      .HoldGrant (1'b0)
+  ) u_ns_rr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (eligible),
+      .hold     (1'b0),
+      .accept   (switch_ns),
+      .gnt_valid(cand_valid),
+      .gnt      (cand_gnt),
+      .gnt_index(cand_index)
+  );
 
   // A namespace held back only by its unseen picks keeps its turn, and one
   // that gets the turn while held back waits for it. Passing the turn on
@@ -405,13 +392,10 @@ module cbg_sq_dispatch
   logic [NumNs-1:0] after_holder;
 
   assign holder_bit   = current_valid_q ? {{(NumNs - 1) {1'b0}}, 1'b1} << current_q : '0;
-  assign after_holder = prefix_or(holder_bit) << 1;
+  // Every bit above the holder's
+  assign after_holder = -(holder_bit << 1);
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cand_gnt))
-  else $error("more than one namespace granted");
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid == (cand_gnt != '0))
-  else $error("namespace grant out of step");
-  assert property (@(posedge clk) disable iff (!rst_n) current_valid_q |-> after_q == after_holder)
+  assert property (@(posedge clk) disable iff (!rst_n) current_valid_q |-> u_ns_rr.mask_q == after_holder)
   else $error("turn pointer not just past the holder");
   assert property (@(posedge clk) disable iff (!rst_n) switch_ns && current_valid_q
                    && (eligible & ~holder_bit) != '0 |-> cand != current_q)
