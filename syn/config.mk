@@ -41,15 +41,6 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Repair every failing end, not only the worst ones
 export TNS_END_PERCENT = 100
 
-# The virtual port clock has one latency for both corners, up to the latest
-# arrival of the tree at WC, while the tree is shorter at BC, and the gap
-# grows after routing, when no repair runs. The macros of chunk_buf make its
-# tree the deepest, and its output ports missed hold at BC by 24 ps, so its
-# hold is repaired to 50 ps.
-ifeq ($(DESIGN_NICKNAME),chunk_buf)
-export HOLD_SLACK_MARGIN = 50
-endif
-
 # The macro placer puts register-file pins on the M4 tracks in y but not in x.
 # Where an M5 track runs over a pin, the router drops its via onto the pin and
 # the minimum-area patch breaks the spacing rules, so these units shift their
