@@ -29,15 +29,28 @@ pnr_flow_run = $(MAKE) -j1 --no-keep-going --no-print-directory -f $(FLOW_HOME)/
 	PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align_ports.tcl)
 
 # Equivalence of the routed netlist with the RTL, guided by the stages of its
-# synthesis. eqcheck runs in the folder above its inputs and refuses links.
-# Where the reference holds x (findings x, undriven, full_case, parallel_case),
-# the netlist may take any value there (golden_x: dont_care), as synthesis did.
+# synthesis. eqcheck runs in the folder above its inputs and refuses symbolic
+# links, so the stages are hard links where the file system allows (a copy
+# holds a few hundred megabytes). Where the reference holds x (findings x,
+# undriven, full_case, parallel_case), the netlist may take any value there
+# (golden_x: dont_care), as synthesis did. No reset is named, so the proof
+# does not rest on one. A difference leaves its waves in eq/difference.vcd.
 # Arguments: top, unit folder, parameters, sources. Only exit 0 passes.
 PNR_EQCHECK_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 pnr_source_words = $(foreach source,$(1),$(if $(filter %.f,$(source)),-f $(source),$(source)))
+pnr_source_files = $(foreach source,$(1),$(if $(filter %.f,$(source)),$(shell sed 's,//.*,,' $(source)),$(source)))
+
+# A netlist synthesized from other sources than the reference ends with no
+# answer after the whole budget, with the changed registers and all those that
+# synthesis removed left without a partner. A source newer than the unit's
+# synthesis therefore fails the check at once.
 pnr_equivalence_run = set -u; eq=$(2)/eq; rm -rf $$eq; mkdir -p $$eq/in; start=$$(date +%s); \
+	newer=$$(find $(call pnr_source_files,$(4)) -newer $(2)/syn/netlist.v | tr '\n' ' '); \
+	if [ -n "$$newer" ]; then \
+	  echo "sources newer than $(2)/syn/netlist.v: $$newer" > $$eq/eqcheck.log; rc=stale; \
+	else \
 	cp $(2)/flow/results/asap7/$(notdir $(2))/base/6_final.v $$eq/in/netlist.v && \
-	cp -r $(2)/syn/stages $$eq/in/stages && \
+	{ cp -r -l $(2)/syn/stages $$eq/in/stages 2> /dev/null || { rm -rf $$eq/in/stages; cp -r $(2)/syn/stages $$eq/in/stages; }; } && \
 	$(GATESYN) ref --top $(1) $(foreach parameter,$(3),-G $(parameter)) \
 	  $(foreach lib,$(PNR_EQCHECK_LIBS),--lib $(lib)) --findings $$eq/in/findings.txt \
 	  -o $$eq/in/ref.v $(call pnr_source_words,$(4)) > $$eq/ref.log 2>&1 && \
@@ -55,11 +68,14 @@ pnr_equivalence_run = set -u; eq=$(2)/eq; rm -rf $$eq; mkdir -p $$eq/in; start=$
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: 'report.json'"; \
+	  echo "trace_vcd: 'difference.vcd'"; \
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "budget_wall_s: $(PNR_EQCHECK_WALL)"; } > $$eq/job.yaml && \
 	(cd $$eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1); rc=$$?; \
+	fi; \
 	if [ $$rc = 0 ]; then status=PASS; else status=FAIL; fi; \
-	echo "$$status rc=$$rc seconds=$$(($$(date +%s) - start))" > $(2)/equivalence.txt; \
+	unpartnered=$$(sed -n 's/.*diagnosis: \([0-9]*\) registers have no partner.*/\1/p' $$eq/eqcheck.log | tail -1); \
+	echo "$$status rc=$$rc seconds=$$(($$(date +%s) - start))$${unpartnered:+ unpartnered_registers=$$unpartnered}" > $(2)/equivalence.txt; \
 	echo "eqcheck $(1): $$(cat $(2)/equivalence.txt)"
 
 # Gate-level test: the layout top synthesized as make synth does, then one
