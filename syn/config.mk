@@ -42,11 +42,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT = 100
 
 # The macro placer puts register-file pins on the M4 tracks in y but not in x.
-# Where an M5 track runs over a pin, the router drops its via onto the pin and
-# the minimum-area patch breaks the spacing rules, so these units shift their
-# register files half an M5 pitch off the tracks before detailed routing.
+# Where an M3 or M5 track crosses a pin, the router drops its via onto the pin
+# and the minimum-area patch breaks the spacing rules. The units built on
+# fakeregfile_128x64 therefore move their register files sideways right after
+# macro placement, before the supply grid is built, so that no such track
+# crosses a pin.
 ifneq ($(filter $(DESIGN_NICKNAME),cq_post prp_dma sq_fetch),)
-export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_grid.tcl
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_tracks.tcl
 endif
 
 # Cells, area, slack per corner and unrouted nets for the summary
