@@ -146,12 +146,12 @@ target that produced it. Requirements' targets are shown as given there.
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
 | Line and branch coverage of the RTL | 90% | 99.6% of lines, 99.1% of branches, all 8 test-plan cover points hit, from the 314 Verilator runs of `make test` | `make coverage` |
 | Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | 1.46 million cells, 321,000 flops, 405 macros, 727,400 square micrometres; the layout estimate meets 3.0 ns by 59 ps | `make synth-full` |
-| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call over all eleven units: `backend`, `index`, `inflight`, `map_ref`, `meta_cache`, `qos` and `sha_farm` meet every figure and are proved equal to their RTL; `prp_dma` does too on a second attempt with its macros shifted off the M5 tracks; `chunk_buf` routes clean and is proved equal but misses hold at the fast corner (best figure 24 ps short); `cq_post` (90 DRC at best) and `sq_fetch` (5,504) do not route clean; see `syn/README.rst` | `make pnr`, and its flow steps by hand for the second attempt |
-| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 978,638 cells, every control output known after reset | `make pnr` |
+| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +5 ps at BC, `meta_cache`) at both corners, and is proved equal to its RTL; see `syn/README.rst` | `make pnr` |
+| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 989,579 cells, every control output known after reset | `make pnr` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the pipeline model is unchanged and its runs were not repeated | `make model` |
 | Formal proofs | | 8 of 8 pass in 29 s on 8 jobs: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
 | Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38), in 50 s on 8 jobs; 8 rows left the table (6 refused by lint, 2 lines gone) and 8 were drawn in their place | `make mutants` |
-| CI run (`.ci/run`) on this machine, 8 cores | 30 minutes | 40 minutes with layout, equivalence and synthesis jobs running beside it (load 8 to 35): lint 46 s, test 2,238 s (628 runs pass, no known failures), elab 6 s, coverage 8 s, formal 29 s, mutants 50 s | `.ci/run` |
+| CI run (`.ci/run`) on this machine, 8 cores | 30 minutes | 36 minutes with a `make pnr` call running beside it (load 5 to 37): lint 47 s, test 1,976 s (628 runs pass, no known failures), elab 6 s, coverage 10 s, formal 37 s, mutants 49 s | `.ci/run` |
 
 The performance figures come from simulator runs of this revision with the
 seeds of `dv/top/tests.txt`; `make test` runs the same tests in Verilator too
@@ -162,19 +162,8 @@ and fails if a target is missed in either.
 Each line gives the issue and its reason or state.
 
 Features not built, failing tests and open checks:
-- `make pnr` fails. One call laid out all eleven units on an earlier
-  revision (before the cache's waiting slots, the dispatcher and interrupt
-  changes and the split of the back-end scheduler). `chunk_buf` misses hold
-  at the fast corner, 24 ps short at best over two attempts, because the port
-  clock has one latency for both corners. The units with `fakeregfile_128x64`
-  macros ended routing with M4 violations at the macros' pins. Shifting the
-  macros half an M5 pitch off the tracks before detailed routing, run by hand
-  from the call's global routes, made `prp_dma` pass every check and took
-  `cq_post` from 3,827 to 90 violations (its best figure, with no timing
-  figures and an equivalence check that gave no answer). `sq_fetch` was laid
-  out once (5,504 violations) and not again with the shift, and no whole call
-  has run with it. The gate-level test covers the layout top only, because
-  the full netlist (1.46 million cells) is too slow to simulate.
+- The gate-level test runs on the layout top only, because the full
+  netlist (1.46 million cells) is too slow to simulate.
 - Two mutants are waived as equivalent (M11 and M38). Their eqy proofs take
   20 to 35 minutes each, so CI does not rerun them; they were run on the
   current text of both modules.
@@ -247,7 +236,19 @@ Design limits:
   engine streams one task at a time (60.2 bytes per cycle).
 - `cbg_index.sv` holds about 640 lines of logic and `cbg_prp_split.sv` about
   600, at the split limit.
-- The CI run took 40 minutes on a loaded machine, past the 30-minute aim.
+- The CI run took 36 minutes with a layout call beside it, past the
+  30-minute aim, and 40 minutes in an earlier run on a loaded machine.
   `make test` is nearly all of it: the coverage counters roughly double the
   C++ compile time of the top-level testbench and add 14% to 25% to each
   Verilator run, and every test runs in both simulators.
+- In layout the port clock has one latency for both corners, so hold repair
+  pads output paths by the gap between the fast and slow trees: 21,087 of the
+  56,877 cells of `chunk_buf` are hold buffers. Hold at the fast corner is
+  met with 5 to 7 ps to spare in `meta_cache`, `cq_post`, `prp_dma` and
+  `sq_fetch`.
+- The layout moves the register files of `cq_post`, `prp_dma` and `sq_fetch`
+  off the M3 and M5 tracks with a script written for the pin geometry of
+  `fakeregfile_128x64`. A change of macro needs that geometry checked again.
+- The layout's equivalence step refuses a netlist older than its sources by
+  file times only, so a netlist of other sources with older times runs to
+  the check's time limit with no answer, which fails.
