@@ -44,6 +44,57 @@ module cbg_inflight_step
   assign meta_error = ((event_step.source == SrcIdx) && (event_step.result == 3'(IdxError))) ||
       ((event_step.source == SrcMap) && (event_step.result == 3'(MapError)));
 
+  // Request builders
+  function automatic step_t dma_request(input step_t base, input dma_op_e op);
+    step_t request = base;
+    request.dma_push = 1'b1;
+    request.dma_op   = op;
+    return request;
+  endfunction
+
+  function automatic step_t idx_request(input step_t base, input idx_op_e op);
+    step_t request = base;
+    request.idx_push = 1'b1;
+    request.idx_op   = op;
+    return request;
+  endfunction
+
+  function automatic step_t map_request(input step_t base, input map_op_e op);
+    step_t request = base;
+    request.map_push = 1'b1;
+    request.map_op   = op;
+    return request;
+  endfunction
+
+  function automatic step_t be_request(input step_t base, input be_op_e op);
+    step_t request = base;
+    request.be_push = 1'b1;
+    request.be_op   = op;
+    return request;
+  endfunction
+
+  function automatic step_t digest_request(input step_t base, input logic [DigestKeyW-1:0] key);
+    step_t request = base;
+    request.digest_we  = 1'b1;
+    request.digest_op  = 1'b1;
+    request.digest_key = key;
+    return request;
+  endfunction
+
+  function automatic step_t hazard_request(input step_t base, input logic [1:0] kind);
+    step_t request = base;
+    request.hazard_op   = 1'b1;
+    request.hazard_kind = kind;
+    return request;
+  endfunction
+
+  function automatic step_t hazard_insert(input step_t base, input logic write, input logic waits);
+    step_t request = hazard_request(base, HazInsert);
+    request.hazard_write = write;
+    request.hazard_wait  = waits;
+    return request;
+  endfunction
+
   always_comb begin
     current = stored_context;
     if (event_step.source == SrcNew) begin
@@ -86,8 +137,7 @@ module cbg_inflight_step
       case (current.phase)
         PhLookup, PhPin, PhAlloc, PhUpsert, PhSetLoc, PhMergeLookup: to_fail = 1'b1;
         PhL2pUpdate, PhReadLookup: begin
-          step.hazard_op = 1'b1;
-          step.hazard_kind = HazLeave;
+          step = hazard_request(step, HazLeave);
           to_finish = 1'b1;
         end
         PhL2pSync, PhSyncAll: to_finish = 1'b1;
@@ -104,25 +154,17 @@ module cbg_inflight_step
         SrcNew: begin
           case (current.info.kind)
             KindWrite: begin
-              step.hazard_op = 1'b1;
-              step.hazard_kind = HazInsert;
-              step.hazard_write = 1'b1;
-              step.dma_push = 1'b1;
-              step.dma_op = DmaToBuffer;
+              step = hazard_insert(step, 1'b1, 1'b0);
+              step = dma_request(step, DmaToBuffer);
               updated.phase = PhDmaIn;
             end
             KindRead: begin
-              step.hazard_op = 1'b1;
-              step.hazard_kind = HazInsert;
-              step.hazard_wait = 1'b1;
+              step = hazard_insert(step, 1'b0, 1'b1);
               updated.phase = PhReadWait;
             end
             KindZeroes, KindDealloc: begin
               if (!partial) begin
-                step.hazard_op = 1'b1;
-                step.hazard_kind = HazInsert;
-                step.hazard_write = 1'b1;
-                step.hazard_wait = 1'b1;
+                step = hazard_insert(step, 1'b1, 1'b1);
                 updated.commit_state = (current.info.kind == KindZeroes) ? MapZero : MapUnmapped;
                 updated.phase = PhCommitWait;
               end else if (current.info.kind == KindDealloc) begin
@@ -130,11 +172,8 @@ module cbg_inflight_step
                 to_finish = 1'b1;
               end else if (current.info.has_buf) begin
                 // A partial Write Zeroes is a partial write of a zero-filled buffer
-                step.hazard_op = 1'b1;
-                step.hazard_kind = HazInsert;
-                step.hazard_write = 1'b1;
-                step.be_push = 1'b1;
-                step.be_op = BeZeroFill;
+                step = hazard_insert(step, 1'b1, 1'b0);
+                step = be_request(step, BeZeroFill);
                 updated.phase = PhZeroFill;
               end else begin
                 // Without a buffer there is nothing to merge in
@@ -144,8 +183,7 @@ module cbg_inflight_step
             end
             default: begin
               // Flush: L2P lines to DRAM first, then the back end
-              step.map_push = 1'b1;
-              step.map_op   = MapSyncAll;
+              step = map_request(step, MapSyncAll);
               updated.phase = PhSyncAll;
             end
           endcase
@@ -158,8 +196,7 @@ module cbg_inflight_step
                 updated.status = event_step.status;
                 to_fail = 1'b1;
               end else if (partial) begin
-                step.hazard_op = 1'b1;
-                step.hazard_kind = HazWait;
+                step = hazard_request(step, HazWait);
                 updated.phase = PhMergeWait;
               end else begin
                 to_after_data = 1'b1;
@@ -176,10 +213,8 @@ module cbg_inflight_step
 
         SrcSha: begin
           if (current.phase == PhSha) begin
-            step.digest_we = 1'b1;
+            step = digest_request(step, digest_key(current.info.domain, event_step.digest));
             updated.span_start = now;
-            step.digest_op = 1'b1;
-            step.digest_key = digest_key(current.info.domain, event_step.digest);
             updated.phase = PhDigest;
           end else begin
             step.unexpected = 1'b1;
@@ -191,14 +226,12 @@ module cbg_inflight_step
             PhDigest: begin
               updated.owner = 1'b1;
               updated.waited = event_step.waited;
-              step.idx_push = 1'b1;
-              step.idx_op = IdxLookup;
+              step = idx_request(step, IdxLookup);
               updated.phase = PhLookup;
             end
             PhFreeDigest: begin
               updated.owner = 1'b1;
-              step.idx_push = 1'b1;
-              step.idx_op   = IdxDelete;
+              step = idx_request(step, IdxDelete);
               updated.phase = PhFreeDelete;
             end
             default: step.unexpected = 1'b1;
@@ -210,21 +243,18 @@ module cbg_inflight_step
             PhLookup: begin
               if (event_step.result == 3'(IdxHit)) begin
                 updated.block = event_step.block;
-                step.map_push = 1'b1;
-                step.map_op   = MapPin;
+                step = map_request(step, MapPin);
                 updated.phase = PhPin;
               end else begin
                 updated.indexed = 1'b1;
-                step.map_push = 1'b1;
-                step.map_op = MapAlloc;
+                step = map_request(step, MapAlloc);
                 updated.phase = PhAlloc;
               end
             end
             PhUpsert: begin
               if (event_step.result == 3'(IdxDone)) begin
-                updated.loc   = event_step.loc;
-                step.map_push = 1'b1;
-                step.map_op   = MapSetLoc;
+                updated.loc = event_step.loc;
+                step = map_request(step, MapSetLoc);
                 updated.phase = PhSetLoc;
               end else begin
                 release_digest = 1'b1;
@@ -235,20 +265,16 @@ module cbg_inflight_step
               // Only an entry that still names the block is deleted
               if ((event_step.result == 3'(IdxDone)) &&
                   (event_step.block == current.free_block)) begin
-                step.digest_we  = 1'b1;
-                step.digest_op  = 1'b1;
-                step.digest_key = digest_key(current.info.domain, event_step.digest);
-                updated.phase   = PhFreeDigest;
+                step = digest_request(step, digest_key(current.info.domain, event_step.digest));
+                updated.phase = PhFreeDigest;
               end else begin
-                step.map_push = 1'b1;
-                step.map_op   = MapPush;
+                step = map_request(step, MapPush);
                 updated.phase = PhFreePush;
               end
             end
             PhFreeDelete: begin
               release_digest = 1'b1;
-              step.map_push = 1'b1;
-              step.map_op = MapPush;
+              step = map_request(step, MapPush);
               updated.phase = PhFreePush;
             end
             default: step.unexpected = 1'b1;
@@ -263,14 +289,12 @@ module cbg_inflight_step
                 updated.ct_class = current.waited ? CtDupWaited : CtDuplicate;
                 updated.commit_state = MapBlock;
                 if (current.info.verify) begin
-                  step.be_push = 1'b1;
-                  step.be_op = BeVerify;
+                  step = be_request(step, BeVerify);
                   updated.phase = PhVerify;
                 end else begin
                   release_buf = 1'b1;
                   if (current.info.fua) begin
-                    step.be_push = 1'b1;
-                    step.be_op = BeFlush;
+                    step = be_request(step, BeFlush);
                     updated.phase = PhFuaFlush;
                   end else begin
                     to_commit = 1'b1;
@@ -279,8 +303,7 @@ module cbg_inflight_step
               end else begin
                 step.stats.pin_failed = 1'b1;
                 updated.indexed = 1'b1;
-                step.map_push = 1'b1;
-                step.map_op = MapAlloc;
+                step = map_request(step, MapAlloc);
                 updated.phase = PhAlloc;
               end
             end
@@ -289,8 +312,7 @@ module cbg_inflight_step
                 updated.block = event_step.block;
                 updated.commit_state = MapBlock;
                 updated.ct_class = current.info.dedup ? CtUnique : CtNone;
-                step.be_push = 1'b1;
-                step.be_op = BeWrite;
+                step = be_request(step, BeWrite);
                 updated.phase = PhBeWrite;
               end else begin
                 step.stats.capacity_exceeded = 1'b1;
@@ -305,8 +327,7 @@ module cbg_inflight_step
             PhL2pUpdate: begin
               // Leave the chain now, so that younger tasks of the chunk never
               // wait for the sync or the decrement
-              step.hazard_op = 1'b1;
-              step.hazard_kind = HazLeave;
+              step = hazard_request(step, HazLeave);
               updated.commit_time = now;
               if (current.info.kind == KindWrite) begin
                 step.stats.chunk_zero = current.commit_state == MapZero;
@@ -319,12 +340,10 @@ module cbg_inflight_step
               updated.drop_old   = event_step.entry.state == MapBlock;
               updated.after_free = AfterFinish;
               if (current.info.fua) begin
-                step.map_push = 1'b1;
-                step.map_op   = MapL2pSync;
+                step = map_request(step, MapL2pSync);
                 updated.phase = PhL2pSync;
               end else if (event_step.entry.state == MapBlock) begin
-                step.map_push = 1'b1;
-                step.map_op   = MapDecrement;
+                step = map_request(step, MapDecrement);
                 updated.phase = PhDecrement;
               end else begin
                 to_finish = 1'b1;
@@ -332,16 +351,14 @@ module cbg_inflight_step
             end
             PhL2pSync: begin
               if (current.drop_old) begin
-                step.map_push = 1'b1;
-                step.map_op   = MapDecrement;
+                step = map_request(step, MapDecrement);
                 updated.phase = PhDecrement;
               end else begin
                 to_finish = 1'b1;
               end
             end
             PhSyncAll: begin
-              step.be_push = 1'b1;
-              step.be_op = BeFlush;
+              step = be_request(step, BeFlush);
               updated.phase = PhFlush;
             end
             PhDecrement: begin
@@ -359,29 +376,25 @@ module cbg_inflight_step
             PhReadLookup: begin
               if (event_step.entry.state == MapBlock) begin
                 updated.block = event_step.entry.block;
-                step.be_push = 1'b1;
-                step.be_op = BeRead;
+                step = be_request(step, BeRead);
                 step.be_sectors = '1;
                 updated.phase = PhReadBe;
               end else begin
-                step.hazard_op = 1'b1;
-                step.hazard_kind = HazLeave;
+                step = hazard_request(step, HazLeave);
                 release_buf = 1'b1;
-                step.dma_push = 1'b1;
-                step.dma_op = DmaZeroHost;
+                step = dma_request(step, DmaZeroHost);
                 updated.phase = PhReadDma;
               end
             end
             PhMergeLookup: begin
-              step.be_push = 1'b1;
-              step.be_sectors = ~current.info.sectors;
               if (event_step.entry.state == MapBlock) begin
                 updated.block = event_step.entry.block;
-                step.be_op = BeRead;
+                step = be_request(step, BeRead);
               end else begin
-                step.be_op = BeZeroFill;
+                step = be_request(step, BeZeroFill);
               end
-              updated.phase = PhMerge;
+              step.be_sectors = ~current.info.sectors;
+              updated.phase   = PhMerge;
             end
             default: step.unexpected = 1'b1;
           endcase
@@ -393,8 +406,7 @@ module cbg_inflight_step
               if (event_step.result == 3'(BeOk)) begin
                 release_buf = 1'b1;
                 if (current.info.fua) begin
-                  step.be_push = 1'b1;
-                  step.be_op = BeFlush;
+                  step = be_request(step, BeFlush);
                   updated.phase = PhFuaFlush;
                 end else begin
                   to_commit = 1'b1;
@@ -406,8 +418,7 @@ module cbg_inflight_step
                 updated.indexed = 1'b0;
                 updated.free_block = current.block;
                 updated.after_free = AfterAlloc;
-                step.map_push = 1'b1;
-                step.map_op = MapDecrement;
+                step = map_request(step, MapDecrement);
                 updated.phase = PhDecrement;
               end
             end
@@ -423,20 +434,17 @@ module cbg_inflight_step
                 release_digest = current.owner;
                 updated.free_block = current.block;
                 updated.after_free = AfterFail;
-                step.map_push = 1'b1;
-                step.map_op = MapDecrement;
+                step = map_request(step, MapDecrement);
                 updated.phase = PhDecrement;
               end else if (current.indexed) begin
-                step.idx_push = 1'b1;
-                step.idx_op   = IdxUpsert;
+                step = idx_request(step, IdxUpsert);
                 updated.phase = PhUpsert;
               end else begin
                 to_commit = 1'b1;
               end
             end
             PhZeroFill: begin
-              step.hazard_op = 1'b1;
-              step.hazard_kind = HazWait;
+              step = hazard_request(step, HazWait);
               updated.phase = PhMergeWait;
             end
             PhMerge: begin
@@ -448,15 +456,13 @@ module cbg_inflight_step
               end
             end
             PhReadBe: begin
-              step.hazard_op   = 1'b1;
-              step.hazard_kind = HazLeave;
+              step = hazard_request(step, HazLeave);
               if (event_step.result != 3'(BeOk)) begin
                 updated.status = StsUnrecoveredRead;
                 release_buf = 1'b1;
                 to_finish = 1'b1;
               end else begin
-                step.dma_push = 1'b1;
-                step.dma_op   = DmaToHost;
+                step = dma_request(step, DmaToHost);
                 updated.phase = PhReadDma;
               end
             end
@@ -471,18 +477,15 @@ module cbg_inflight_step
         default: begin
           case (current.phase)
             PhCommitWait: begin
-              step.map_push = 1'b1;
-              step.map_op   = MapL2pUpdate;
+              step = map_request(step, MapL2pUpdate);
               updated.phase = PhL2pUpdate;
             end
             PhFailWait: begin
-              step.hazard_op = 1'b1;
-              step.hazard_kind = HazLeave;
+              step = hazard_request(step, HazLeave);
               to_finish = 1'b1;
             end
             PhReadWait, PhMergeWait: begin
-              step.map_push = 1'b1;
-              step.map_op   = MapL2pLookup;
+              step = map_request(step, MapL2pLookup);
               updated.phase = (current.phase == PhReadWait) ? PhReadLookup : PhMergeLookup;
             end
             default: step.unexpected = 1'b1;
@@ -502,8 +505,7 @@ module cbg_inflight_step
         step.sha_push = 1'b1;
         updated.phase = PhSha;
       end else begin
-        step.map_push = 1'b1;
-        step.map_op   = MapAlloc;
+        step = map_request(step, MapAlloc);
         updated.phase = PhAlloc;
       end
     end
@@ -511,12 +513,10 @@ module cbg_inflight_step
     // Free steps of a block whose count reached zero
     if (to_free_start) begin
       if (updated.loc.kind != LocNone) begin
-        step.idx_push = 1'b1;
-        step.idx_op   = IdxReadLoc;
+        step = idx_request(step, IdxReadLoc);
         updated.phase = PhFreeRead;
       end else begin
-        step.map_push = 1'b1;
-        step.map_op   = MapPush;
+        step = map_request(step, MapPush);
         updated.phase = PhFreePush;
       end
     end
@@ -524,13 +524,11 @@ module cbg_inflight_step
     if (to_after_free) begin
       case (current.after_free)
         AfterAlloc: begin
-          step.map_push = 1'b1;
-          step.map_op   = MapAlloc;
+          step = map_request(step, MapAlloc);
           updated.phase = PhAlloc;
         end
         AfterFail: begin
-          step.hazard_op = 1'b1;
-          step.hazard_kind = HazWait;
+          step = hazard_request(step, HazWait);
           updated.phase = PhFailWait;
         end
         default: to_finish = 1'b1;
@@ -541,15 +539,13 @@ module cbg_inflight_step
     if (to_fail) begin
       release_buf = 1'b1;
       release_digest = current.owner;
-      step.hazard_op = 1'b1;
-      step.hazard_kind = HazWait;
+      step = hazard_request(step, HazWait);
       updated.ct_class = CtNone;
       updated.phase = PhFailWait;
     end
 
     if (to_commit) begin
-      step.hazard_op = 1'b1;
-      step.hazard_kind = HazWait;
+      step = hazard_request(step, HazWait);
       updated.phase = PhCommitWait;
     end
 
