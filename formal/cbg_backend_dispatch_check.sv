@@ -129,28 +129,26 @@ module cbg_backend_dispatch_check
     end
   end
 
-  // Picks of others while one waits
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int domain = 0; domain < int'(NumDomains); domain++) dom_wait[domain] <= '0;
-      for (int ns = 0; ns < int'(NumNs); ns++) ns_wait[ns] <= '0;
-    end else begin
-      for (int domain = 0; domain < int'(NumDomains); domain++) begin
-        if (!dom_waiting[domain] || (queue_take && 32'(taken_domain) == domain)) begin
-          dom_wait[domain] <= '0;
-        end else if (queue_take && dom_wait[domain] != '1) begin
-          dom_wait[domain] <= dom_wait[domain] + 1'b1;
-        end
-      end
-      for (int ns = 0; ns < int'(NumNs); ns++) begin
-        if (!ns_waiting[ns] || (queue_take && 32'(taken_ns) == ns)) begin
-          ns_wait[ns] <= '0;
-        end else if (queue_take && taken_domain == ns_cfg[ns].domain && ns_wait[ns] != '1) begin
-          ns_wait[ns] <= ns_wait[ns] + 1'b1;
-        end
-      end
-    end
-  end
+  // Picks of others while one waits, against the bounds
+  cbg_wait_count_check #(
+      .NumNs     (NumNs),
+      .NumDomains(NumDomains),
+      .WaitW     (WaitW),
+      .Served    ("picks")
+  ) u_wait (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ns_cfg     (ns_cfg),
+      .take       (queue_take),
+      .take_domain(taken_domain),
+      .take_ns    (ns_t'(taken_ns)),
+      .ns_waiting (ns_waiting),
+      .dom_waiting(dom_waiting),
+      .ns_bound   (ns_bound),
+      .dom_bound  (dom_bound),
+      .ns_wait    (ns_wait),
+      .dom_wait   (dom_wait)
+  );
 
   // Contract of the back end: a free context per push, the namespace's own
   // domain, the picked command's domain, releases of picked commands only,
@@ -201,26 +199,9 @@ module cbg_backend_dispatch_check
 
   assert property (@(posedge clk) !rst_n || !queue_take || pick_ok);
 
-  // Bounded wait of domains and namespaces
-  for (genvar domain = 0; domain < NumDomains; domain++) begin : g_dom_wait
-    assert property (@(posedge clk) !rst_n || dom_wait[domain] <= dom_bound[domain]);
-  end
-  for (genvar ns = 0; ns < NumNs; ns++) begin : g_ns_wait
-    assert property (@(posedge clk) !rst_n || ns_wait[ns] <= ns_bound[ns]);
-  end
-
 `ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n) queue_take |-> pick_ok)
   else $error("pick of context %0d, which is not queued or has no credit", queue_context);
-  for (genvar domain = 0; domain < NumDomains; domain++) begin : g_dom_wait_sva
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     dom_waiting[domain] |-> dom_wait[domain] <= dom_bound[domain])
-    else $error("domain %0d waited past %0d picks of other domains", domain, dom_bound[domain]);
-  end
-  for (genvar ns = 0; ns < NumNs; ns++) begin : g_ns_wait_sva
-    assert property (@(posedge clk) disable iff (!rst_n) ns_waiting[ns] |-> ns_wait[ns] <= ns_bound[ns])
-    else $error("namespace %0d waited past %0d picks of its domain", ns, ns_bound[ns]);
-  end
 `endif
 
 endmodule

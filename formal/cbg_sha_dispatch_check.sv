@@ -97,23 +97,26 @@ module cbg_sha_dispatch_check
     end
   end
 
-  // Jobs to others while one waits
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int dom = 0; dom < int'(NumDomains); dom++) dom_wait[dom] <= '0;
-      for (int ns = 0; ns < int'(NumNs); ns++) ns_wait[ns] <= '0;
-    end else begin
-      for (int dom = 0; dom < int'(NumDomains); dom++) begin
-        if (!dom_waiting[dom] || (take && 32'(job.domain) == dom)) dom_wait[dom] <= '0;
-        else if (take && dom_wait[dom] != '1) dom_wait[dom] <= dom_wait[dom] + 1'b1;
-      end
-      for (int ns = 0; ns < int'(NumNs); ns++) begin
-        if (!ns_waiting[ns] || (take && 32'(job.ns) == ns)) ns_wait[ns] <= '0;
-        else if (take && job.domain == ns_cfg[ns].domain && ns_wait[ns] != '1)
-          ns_wait[ns] <= ns_wait[ns] + 1'b1;
-      end
-    end
-  end
+  // Jobs to others while one waits, against the bounds
+  cbg_wait_count_check #(
+      .NumNs     (NumNs),
+      .NumDomains(NumDomains),
+      .WaitW     (WaitW),
+      .Served    ("jobs")
+  ) u_wait (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ns_cfg     (ns_cfg),
+      .take       (take),
+      .take_domain(job.domain),
+      .take_ns    (job.ns),
+      .ns_waiting (ns_waiting),
+      .dom_waiting(dom_waiting),
+      .ns_bound   (ns_bound),
+      .dom_bound  (dom_bound),
+      .ns_wait    (ns_wait),
+      .dom_wait   (dom_wait)
+  );
 
   // Contract of the sequencer: known namespaces and tags, one request per
   // tag, the namespace's own domain, and weights and domains held
@@ -171,25 +174,9 @@ module cbg_sha_dispatch_check
 
   assert property (@(posedge clk) !rst_n || !take || job_ok);
 
-  // Bounded wait of domains and namespaces
-  for (genvar dom = 0; dom < NumDomains; dom++) begin : g_dom_wait
-    assert property (@(posedge clk) !rst_n || dom_wait[dom] <= dom_bound[dom]);
-  end
-  for (genvar ns = 0; ns < NumNs; ns++) begin : g_ns_wait
-    assert property (@(posedge clk) !rst_n || ns_wait[ns] <= ns_bound[ns]);
-  end
-
 `ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n) take |-> job_ok)
   else $error("SHA job tag %0d was not waiting or lost its fields", job.tag);
-  for (genvar dom = 0; dom < NumDomains; dom++) begin : g_dom_wait_sva
-    assert property (@(posedge clk) disable iff (!rst_n) dom_waiting[dom] |-> dom_wait[dom] <= dom_bound[dom])
-    else $error("domain %0d waited past %0d jobs of other domains", dom, dom_bound[dom]);
-  end
-  for (genvar ns = 0; ns < NumNs; ns++) begin : g_ns_wait_sva
-    assert property (@(posedge clk) disable iff (!rst_n) ns_waiting[ns] |-> ns_wait[ns] <= ns_bound[ns])
-    else $error("namespace %0d waited past %0d jobs of its domain", ns, ns_bound[ns]);
-  end
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ formal/cbg_ring_held_invariants.sv
 formal/cbg_arb_check.sv
 formal/cbg_bank_wait_check.sv
 formal/cbg_axi_mux_check.sv
+formal/cbg_wait_count_check.sv
 formal/cbg_sha_dispatch_check.sv
 formal/cbg_sha_dispatch_invariants.sv
 formal/cbg_formal_bind.sv
