@@ -50,13 +50,19 @@ help:
 	@echo "make synth                            synthesis (outside CI)"
 	@echo "make pnr                              layout, equivalence and gate-level test (outside CI)"
 
-# Lint: Verilator -Wall and slang on each shipped configuration
-lint: $(foreach config,$(CONFIGS),lint-$(config))
+# Lint: Verilator -Wall and slang on each shipped configuration, and the
+# gate-level test's copy of the top ports
+lint: $(foreach config,$(CONFIGS),lint-$(config)) lint-gate-ports
 
 $(foreach config,$(CONFIGS),lint-$(config)): lint-%:
 	@test -f $($*_FILES) || { echo "lint: $($*_FILES) is missing" >&2; exit 1; }
 	$(VERILATOR_LINT) -f $($*_FILES) --top-module $($*_TOP)
 	$(SLANG_LINT) -f $($*_FILES) --top $($*_TOP)
+
+.PHONY: lint-gate-ports
+lint-gate-ports:
+	python3 dv/gate/compare_ports.py --slang $(SLANG) --package rtl/cbg_pkg.sv --top cbg_top \
+	  rtl/cbg_top.sv dv/gate/cbg_top_netlist.sv
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 elab: $(foreach config,$(CONFIGS),elab-$(config))

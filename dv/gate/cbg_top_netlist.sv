@@ -1,5 +1,6 @@
 // cbg_top for the gate-level test: the synthesized netlist of cbg_top_layout,
-// which has the same ports and takes no parameter
+// which has the same ports and takes no parameter. Lint compares this port
+// list with cbg_top's.
 
 module cbg_top
   import cbg_pkg::*;
