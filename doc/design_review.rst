@@ -25,9 +25,8 @@ what is still missing.
      - Every compare also matches the operations still in the table's
        pipeline and links behind them.
      - Top level: ``dup_hashed_at_once`` (one block for 16 concurrent
-       copies). The top-level test of adjacent 512-byte writes to one chunk
-       in flight together is not written; ``lba512_partial`` only writes one
-       command per chunk at a time.
+       copies) and ``partial_merge_race`` (runs of 512-byte sectors of one
+       chunk written from four queues at once).
    * - 2
      - One namespace fills its floor and the whole shared slot pool with
        commands waiting for tokens or for a full CQ. Another namespace with
@@ -163,9 +162,9 @@ what is still missing.
        and nothing outside it ties the block to the LBA.
      - high
      - A FUA write, and every write before a Flush, completes only after its
-       L2P line is written back to DRAM. Specified, not built yet.
-     - Top level: ``write_fua`` and ``flush_durable``, both on the
-       known-failures list.
+       L2P line is written back to DRAM.
+     - Top level: ``write_fua``, ``flush_durable``, ``fua_flush_random`` and
+       ``reset_after_fua``.
    * - 15
      - An Asynchronous Event Request stays outstanding on the admin queue and
        holds a command slot, so the idle flag never rises and controller
