@@ -96,6 +96,10 @@ list and data reads and to data writes, IDs 128 to 255 to SQE fetches and CQE
 writes. Read data of different IDs may be interleaved by the host. An error
 response (SLVERR or DECERR) is handled as described in `Errors`_.
 
+The block never waits for AWREADY before it asserts WVALID, and the W beats
+of a burst may reach the host ahead of its AW. A host may therefore hold
+AWREADY until it sees write data, or WREADY until it sees AWVALID.
+
 The block issues these host accesses:
 
 .. list-table::
@@ -173,7 +177,9 @@ completions are single transfers:
 
 The 64 beats of a write leave on ``flash_wr`` with ``flash_wr_tid`` equal to
 the command's tag and ``flash_wr_tlast`` on the 64th beat. Writes' data follows
-the order of the write commands. The 64 beats of a read arrive on ``flash_rd``
+the order of the write commands, and a write's first beat is offered only
+after its command was taken, so the back end must accept write commands
+without waiting for their data. The 64 beats of a read arrive on ``flash_rd``
 with ``flash_rd_tid`` equal to the command's tag, contiguous, and before the
 read's completion. A flush completes after every write that completed before
 the flush was issued is durable. Beat ``i`` of a block holds bytes ``64i`` to

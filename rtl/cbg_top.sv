@@ -1099,4 +1099,98 @@ module cbg_top
   assign flash_wr_tid = flash_wr.id;
   assign flash_rd = '{data: flash_rd_tdata, last: flash_rd_tlast, id: flash_rd_tid};
 
+`ifndef SYNTHESIS
+  // Every VALID the block drives holds, with its payload, until READY
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_host_awvalid && !m_host_awready |=> m_host_awvalid && $stable(
+      {m_host_awid, m_host_awaddr, m_host_awlen}
+  ))
+  else $error("host AW withdrawn or changed before AWREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_host_wvalid && !m_host_wready |=> m_host_wvalid && $stable(
+      {m_host_wdata, m_host_wstrb, m_host_wlast}
+  ))
+  else $error("host W withdrawn or changed before WREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_host_arvalid && !m_host_arready |=> m_host_arvalid && $stable(
+      {m_host_arid, m_host_araddr, m_host_arlen}
+  ))
+  else $error("host AR withdrawn or changed before ARREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dram_awvalid && !m_dram_awready |=> m_dram_awvalid && $stable(
+      {m_dram_awid, m_dram_awaddr, m_dram_awlen}
+  ))
+  else $error("DRAM AW withdrawn or changed before AWREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dram_wvalid && !m_dram_wready |=> m_dram_wvalid && $stable(
+      {m_dram_wdata, m_dram_wstrb, m_dram_wlast}
+  ))
+  else $error("DRAM W withdrawn or changed before WREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dram_arvalid && !m_dram_arready |=> m_dram_arvalid && $stable(
+      {m_dram_arid, m_dram_araddr, m_dram_arlen}
+  ))
+  else $error("DRAM AR withdrawn or changed before ARREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msix_valid && !msix_ready |=> msix_valid && $stable(
+      msix_vector
+  ))
+  else $error("MSI-X request withdrawn or changed before ready");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flash_cmd_valid && !flash_cmd_ready |=> flash_cmd_valid && $stable(
+      {flash_cmd_tag, flash_cmd_op, flash_cmd_fua, flash_cmd_domain, flash_cmd_block}
+  ))
+  else $error("flash command withdrawn or changed before ready");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flash_wr_tvalid && !flash_wr_tready |=> flash_wr_tvalid && $stable(
+      {flash_wr_tdata, flash_wr_tlast, flash_wr_tid}
+  ))
+  else $error("flash write beat withdrawn or changed before TREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_bar_bvalid && !s_bar_bready |=> s_bar_bvalid && $stable(
+      s_bar_bresp
+  ))
+  else $error("BAR write response withdrawn before BREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_bar_rvalid && !s_bar_rready |=> s_bar_rvalid && $stable(
+      {s_bar_rdata, s_bar_rresp}
+  ))
+  else $error("BAR read data withdrawn or changed before RREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_mgmt_bvalid && !s_mgmt_bready |=> s_mgmt_bvalid && $stable(
+      s_mgmt_bresp
+  ))
+  else $error("management write response withdrawn before BREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_mgmt_rvalid && !s_mgmt_rready |=> s_mgmt_rvalid && $stable(
+      {s_mgmt_rdata, s_mgmt_rresp}
+  ))
+  else $error("management read data withdrawn or changed before RREADY");
+
+  // W never waits for AWREADY. While an AW waits at a master port, write data
+  // must appear within AwStallLimit cycles. The limit is loose because a data
+  // write first reads its lines from the chunk buffer.
+  localparam int unsigned AwStallLimit = 256;
+
+  logic [$clog2(AwStallLimit+1)-1:0] host_aw_stall;
+  logic [$clog2(AwStallLimit+1)-1:0] dram_aw_stall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_aw_stall <= '0;
+      dram_aw_stall <= '0;
+    end else begin
+      if (!m_host_awvalid || m_host_awready || m_host_wvalid) host_aw_stall <= '0;
+      else if (32'(host_aw_stall) < AwStallLimit) host_aw_stall <= host_aw_stall + 1'b1;
+      if (!m_dram_awvalid || m_dram_awready || m_dram_wvalid) dram_aw_stall <= '0;
+      else if (32'(dram_aw_stall) < AwStallLimit) dram_aw_stall <= dram_aw_stall + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(host_aw_stall) < AwStallLimit)
+  else $error("host AW waited %0d cycles without write data", AwStallLimit);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(dram_aw_stall) < AwStallLimit)
+  else $error("DRAM AW waited %0d cycles without write data", AwStallLimit);
+`endif
+
 endmodule

@@ -1,9 +1,10 @@
 // Host DMA master shared by two read clients and two write clients. Each
 // channel pair is arbitrated round robin, and the client number replaces bit 7
-// of the AXI ID so that R and B beats can be steered back. Write data follows
-// the order of granted AW requests, which an order queue records, so a client
-// may send AW ahead of its W beats. With HostRegs every host-side channel
-// passes through a skid buffer.
+// of the AXI ID so that R and B beats can be steered back. An order queue
+// records the granted AWs, and W beats follow it without waiting for the
+// host's AWREADY. With HostRegs every host-side channel passes through a skid
+// buffer, and without them an AW is recorded on the first cycle it is offered,
+// so its W beats may leave before it.
 module cbg_host_axi_mux #(
     parameter type ar_t = cbg_pkg::haxi_ar_t,
     parameter type r_t = cbg_pkg::haxi_r_t,
@@ -84,6 +85,8 @@ module cbg_host_axi_mux #(
   logic    [                  Clients-1:0] aw_gnt;
   client_t                                 aw_client;
   logic                                    aw_accept;
+  logic                                    aw_offered;
+  logic                                    order_push;
 
   logic                                    order_ready;
   logic                                    order_valid;
@@ -152,10 +155,20 @@ module cbg_host_axi_mux #(
     aw.id[ClientBit] = aw_client;
   end
 
-  // An AW is only granted while the order queue has room for it.
-  assign aw_accept = aw_ready && order_ready;
-  assign aw_valid = aw_gnt_valid && order_ready;
+  // An AW is first offered only while the order queue has room for it, and
+  // once offered it stays valid until taken, whatever the queue does.
+  assign aw_valid = aw_gnt_valid && (aw_offered || order_ready);
+  assign aw_accept = aw_valid && aw_ready;
   assign client_aw_ready = aw_gnt & {Clients{aw_accept}};
+
+  // The wired form records the AW while the host still holds AWREADY low,
+  // because a host may wait for WVALID before it raises AWREADY.
+  assign order_push = HostRegs ? aw_accept : aw_valid && !aw_offered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aw_offered <= 1'b0;
+    else aw_offered <= !HostRegs && aw_valid && !aw_ready;
+  end
 
   // Write order
   cbg_fifo #(
@@ -164,7 +177,7 @@ module cbg_host_axi_mux #(
   ) u_write_order (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (aw_gnt_valid && aw_accept),
+      .in_valid (order_push),
       .in_ready (order_ready),
       .in_data  (aw_client),
       .out_valid(order_valid),
@@ -351,8 +364,14 @@ module cbg_host_axi_mux #(
   assert property (@(posedge clk) disable iff (!rst_n)
       w_valid && w_ready |-> client_w_valid[order_client] && client_w_ready[order_client])
   else $error("W beat from a client out of AW order");
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> order_ready)
-  else $error("AW issued with the order queue full");
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_ready)
+  else $error("AW recorded with the order queue full");
+  assert property (@(posedge clk) disable iff (!rst_n) aw_offered |-> aw_gnt_valid)
+  else $error("client withdrew an AW already offered to the host");
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=> aw_valid && $stable(
+      aw_client
+  ))
+  else $error("AW withdrawn or switched client before it was taken");
 `endif
 
 endmodule

@@ -6,5 +6,6 @@ dv/unit/common/tb_fifo_check.sv
 dv/unit/common/tb_skid_check.sv
 dv/unit/common/tb_arb_check.sv
 dv/unit/common/tb_ram_check.sv
+formal/cbg_axi_mux_check.sv
 dv/unit/common/tb_axi_mux_check.sv
 dv/unit/common/tb_common.sv

@@ -1,15 +1,18 @@
 // Two read and two write clients through the host AXI mux to a host memory
-// model that answers out of order across IDs, with back-pressure everywhere
+// model that answers out of order across IDs, with back-pressure everywhere.
+// The host can hold AWREADY until it sees write data, WREADY until AWVALID,
+// or both.
 module tb_axi_mux_check #(
     parameter int unsigned Bursts = 400,
     parameter bit HostRegs = 1'b1
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic enable,
-    input  int   seed,
-    input  int   ready_percent,
-    output logic done
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       enable,
+    input  int         seed,
+    input  int         ready_percent,
+    input  logic [1:0] host_mode,
+    output logic       done
 );
 
   import cbg_pkg::*;
@@ -94,6 +97,29 @@ module tb_axi_mux_check #(
       .host_b         (host_b)
   );
 
+  // Write order, AW payloads, beat data and W lead over AWREADY
+  cbg_axi_mux_check #(
+      .aw_t      (haxi_aw_t),
+      .w_t       (haxi_w_t),
+      .QueueDepth(16),
+      .Wired     (!HostRegs)
+  ) u_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .client_aw_valid(client_aw_valid),
+      .client_aw_ready(client_aw_ready),
+      .client_aw      (client_aw),
+      .client_w_valid (client_w_valid),
+      .client_w_ready (client_w_ready),
+      .client_w       (client_w),
+      .host_aw_valid  (host_aw_valid),
+      .host_aw_ready  (host_aw_ready),
+      .host_aw        (host_aw),
+      .host_w_valid   (host_w_valid),
+      .host_w_ready   (host_w_ready),
+      .host_w         (host_w)
+  );
+
   // Beat data from the address, the beat and, for writes, the client
   function automatic data_t beat_data(input host_addr_t addr, input int unsigned beat,
                                       input int unsigned salt);
@@ -121,22 +147,21 @@ module tb_axi_mux_check #(
   logic                      host_b_fired;
 
   // Client expectations
-  burst_t                    read_expect     [Clients] [128] [$];
-  burst_t                    write_expect    [Clients] [128] [$];
-  burst_t                    write_data_plan [Clients] [  $];
-  int unsigned               read_beat       [Clients] [128];
-  int unsigned               write_beat      [Clients];
-  int                        reads_issued    [Clients];
-  int                        writes_issued   [Clients];
+  burst_t                    read_expect    [Clients] [128] [$];
+  burst_t                    write_expect   [Clients] [128] [$];
+  burst_t                    write_data_plan[Clients] [  $];
+  int unsigned               read_beat      [Clients] [128];
+  int unsigned               write_beat     [Clients];
+  int                        reads_issued   [Clients];
+  int                        writes_issued  [Clients];
   int                        reads_done;
   int                        writes_done;
 
   // Host model state
-  burst_t                    host_reads      [      $];
-  burst_t                    host_writes     [      $];
-  haxi_w_t                   host_beats      [      $];
-  burst_t                    host_responses  [      $];
-  int unsigned               host_write_beat;
+  burst_t                    host_reads     [      $];
+  burst_t                    host_writes    [      $];
+  haxi_w_t                   host_beats     [      $];
+  burst_t                    host_responses [      $];
   int                        host_read_pick;
   int unsigned               host_read_beat;
 
@@ -267,9 +292,13 @@ module tb_axi_mux_check #(
         host_b_valid = 1'b1;
       end
 
+      // Host readies, after the mux outputs have settled
+      #1;
       host_ar_ready = chance(ready_percent);
-      host_aw_ready = chance(ready_percent);
-      host_w_ready  = chance(ready_percent);
+      host_aw_ready = chance(ready_percent) &&
+          (!host_mode[0] || host_w_valid || host_beats.size() != 0);
+      host_w_ready = chance(ready_percent) &&
+          (!host_mode[1] || host_aw_valid || host_writes.size() != 0);
     end
     @(negedge clk);
     client_r_ready = '0;
@@ -309,7 +338,6 @@ module tb_axi_mux_check #(
       host_b_fired = 1'b0;
       reads_done = 0;
       writes_done = 0;
-      host_write_beat = 0;
       host_beats.delete();
       foreach (read_beat[client, id]) read_beat[client][id] = 0;
     end else if (enable && !done) begin
@@ -337,31 +365,17 @@ module tb_axi_mux_check #(
         host_writes.push_back(burst);
       end
 
-      // Host write data must follow the AW order. AXI lets a W beat reach the
-      // host ahead of its AW, so beats wait here for their AW.
+      // The checker above owns the W order, so the host only pairs beats
+      // with bursts here to answer them. A beat can reach the host ahead of
+      // its AW, so beats wait for their AW.
       if (host_w_valid && host_w_ready) host_beats.push_back(host_w);
       while (host_writes.size() != 0 && host_beats.size() != 0) begin
-        automatic burst_t  burst = host_writes[0];
         automatic haxi_w_t beat = host_beats.pop_front();
-        if (beat.data !== beat_data(burst.addr, host_write_beat, burst.client + 1))
-          $error(
-              "mux W beat %0d of client %0d address %h has wrong data",
-              host_write_beat,
-              burst.client,
-              burst.addr
-          );
-        if (beat.last != (host_write_beat == burst.len))
-          $error("mux W last %0b on beat %0d of %0d", beat.last, host_write_beat, burst.len);
         if (beat.last) begin
           // The length rides back in resp so that the client can check B order
-          host_responses.push_back(burst);
-          void'(host_writes.pop_front());
-          host_write_beat = 0;
-        end else begin
-          host_write_beat++;
+          host_responses.push_back(host_writes.pop_front());
         end
       end
-      if (host_beats.size() > 64) $error("mux sent %0d W beats without an AW", host_beats.size());
 
       // Read data back at the clients
       if (!$onehot0(client_r_valid)) $error("mux R valid to two clients");

@@ -14,6 +14,7 @@ module tb_common;
   int    hold_percent;
   bit    mid_reset;
   bit    prefill;
+  logic  [1:0] host_mode;
 
   // Checker selection
   typedef enum int {
@@ -78,6 +79,7 @@ module tb_common;
     if (!$value$plusargs("hold=%d", hold_percent)) hold_percent = 0;
     mid_reset = $test$plusargs("mid_reset");
     prefill   = $test$plusargs("prefill");
+    host_mode = {$test$plusargs("w_after_aw") != 0, $test$plusargs("aw_after_w") != 0};
     selected  = -1;
     foreach (checker_names[index]) begin
       // A test is named by its checker, optionally followed by a hyphen and a variant
@@ -307,6 +309,7 @@ module tb_common;
       .enable       (enable[AxiMux]),
       .seed         (seed),
       .ready_percent(ready_percent),
+      .host_mode    (host_mode),
       .done         (done[AxiMux])
   );
 
@@ -318,6 +321,7 @@ module tb_common;
       .enable       (enable[AxiMuxDirect]),
       .seed         (seed),
       .ready_percent(ready_percent),
+      .host_mode    (host_mode),
       .done         (done[AxiMuxDirect])
   );
 
