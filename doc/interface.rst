@@ -138,7 +138,10 @@ Card DRAM
 The block reads and writes whole 64-byte lines as INCR bursts of two 32-byte
 beats (``len`` 1, ``size`` 5) at 64-byte aligned addresses, with all strobes
 set. Responses may return out of order across IDs, and every channel may be
-back-pressured. Only the metadata cache uses this port.
+back-pressured. Only the metadata cache uses this port. A write's address and
+first data beat are offered in the same cycle and may be taken in either
+order, so the DRAM controller may hold AWREADY until it sees WVALID, or WREADY
+until it sees AWVALID.
 
 Flash back end
 ~~~~~~~~~~~~~~

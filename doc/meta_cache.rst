@@ -184,9 +184,13 @@ Every DRAM access is one 64-byte line as a two-beat INCR burst (``len`` = 1),
 low half first. Reads are issued by MSHR number and may complete in any order.
 A fill is not issued while a write-back of the same line is still waiting for
 its write response, and a write-back waits for an older write-back of the same
-line, because DRAM does not order transfers with different IDs. W beats follow
-their AW. All channel readies are honoured, and R and B are always accepted
-from the first clock edge after reset.
+line, because DRAM does not order transfers with different IDs. A write-back
+offers its AW and its first W beat in the same cycle, and the two channels
+then complete in either order, because a slave may wait for WVALID before it
+raises AWREADY. The next write-back starts only when both are done, so address
+and data are never more than one burst apart. All channel readies are
+honoured, and R and B are always accepted from the first clock edge after
+reset.
 
 ===================  =========  =====================================================
 Resource             Count      Note
@@ -242,6 +246,26 @@ holds the line as of the request or newer. For a McWriteBackAll that holds for
 every line whose write was answered before the request was taken. After a
 final clean the DRAM image must equal the flat model.
 
+The DRAM model pairs write addresses and data bursts in order, whichever
+comes first. By default its AWREADY and WREADY are independent coin tosses.
+With ``+ready`` they follow one of the rules that an AXI slave may use, and
+each rule holds one READY until the other channel of the same burst has been
+seen:
+
+==============  ===============================================================
+``+ready``      Write channel readies
+==============  ===============================================================
+free            independent (default)
+aw_with_w       AWREADY only in a cycle with WVALID, and the address is taken
+                together with the first beat of its burst
+aw_after_w      AWREADY only once a beat of the burst is offered or taken
+w_after_aw      WREADY only once the address of the burst is offered or taken
+both            aw_after_w and w_after_aw together
+==============  ===============================================================
+
+Besides the overall cycle limit, a test fails when requests are outstanding
+and none is answered for 20,000 cycles.
+
 ==================  ==========================================================
 Test                What it adds
 ==================  ==========================================================
@@ -265,6 +289,11 @@ writeback_race      a McWriteBack and writes of its line presented together
 writeback_all       random traffic with McWriteBack and McWriteBackAll
 writeback_all_two   a second McWriteBackAll taken while the first one's sweep
                     runs, with traffic on both ports
+writeback_mix       70% writes to 24 lines on each of 8 sets, so that many
+                    misses evict a dirty line, with 10% McWriteBack and 0.4%
+                    McWriteBackAll, once under each ``+ready`` rule other
+                    than free. Except under aw_with_w, some write data must
+                    be taken ahead of its address
 write_error         failing write-back, eviction, clean and McWriteBackAll
                     responses with the expected answers, then random traffic
                     in which every failed response must give one
@@ -279,6 +308,16 @@ cap_ports           a domain with cap 1 reading and writing fresh and
                     each fresh miss and must be answered within 40 cycles
                     of the miss being offered
 ==================  ==========================================================
+
+The writeback test also runs under ``+ready=both`` and writeback_all_two under
+``+ready=aw_with_w``.
+
+Each writeback_mix run wrote about 4,000 bursts for 8,000 requests. Under
+aw_after_w, w_after_aw and both, between 630 and 710 of them had their data
+taken ahead of the address in the two simulators. With the data held back
+until the address was taken, as the cache did before, the runs under
+aw_with_w, aw_after_w and both stopped with no answer for 20,000 cycles, and
+the run under w_after_aw took no data ahead of an address.
 
 The hit throughput test measured one hit per cycle from one port and from both
 ports together (2,000 hits in 2,000 cycles). In cap_isolation the hits were

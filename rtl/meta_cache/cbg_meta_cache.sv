@@ -644,6 +644,27 @@ module cbg_meta_cache
   else $error("write-back slot taken while all are busy");
   assert property (@(posedge clk) disable iff (!rst_n) s2_sync |-> s2_op.request == McWriteBack)
   else $error("write-back waiter for another request");
+
+  // DRAM write channel
+  // The lead is the number of write bursts whose last beat was taken minus
+  // the number of addresses taken. While it is zero, the burst on offer has
+  // neither its address nor all its data taken, so each channel must be
+  // offered whatever the other's READY does.
+  logic signed [2:0] write_lead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_lead <= '0;
+    else
+      write_lead <= write_lead + 3'(dram_w_valid && dram_w_ready && dram_w.last) -
+          3'(dram_aw_valid && dram_aw_ready);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) dram_aw_valid && write_lead <= 0 |-> dram_w_valid)
+  else $error("WVALID waits for AWREADY");
+  assert property (@(posedge clk) disable iff (!rst_n) dram_w_valid && write_lead >= 0 |-> dram_aw_valid)
+  else $error("AWVALID waits for WREADY");
+  assert property (@(posedge clk) disable iff (!rst_n) write_lead >= -1 && write_lead <= 1)
+  else $error("write address and data more than one burst apart");
 `endif
 
 endmodule

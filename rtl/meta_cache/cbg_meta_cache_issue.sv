@@ -91,6 +91,7 @@ module cbg_meta_cache_issue
   logic [WaitSlots-1:0] wait_ok;
   logic [WaitSlots-1:0] wait_go;
   logic [WaitSlots-1:0] wait_fill;
+  logic [WaitSlots-1:0] wait_load;
   logic [McNumClients-1:0] wait_take;
   logic [McNumClients-1:0] port_wait_ok;
   logic [McNumClients-1:0] port_wait_go;
@@ -237,24 +238,26 @@ module cbg_meta_cache_issue
   end
 
   // Waiting slots
+  always_comb begin
+    for (int slot = 0; slot < WaitSlots; slot++) begin
+      wait_load[slot] = req_valid[slot>>WaitW] && wait_take[slot>>WaitW] && wait_fill[slot];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_valid <= '0;
     end else begin
       for (int slot = 0; slot < WaitSlots; slot++) begin
         if (wait_go[slot]) wait_valid[slot] <= 1'b0;
-        if (req_valid[slot>>WaitW] && wait_take[slot>>WaitW] && wait_fill[slot]) begin
-          wait_valid[slot] <= 1'b1;
-        end
+        if (wait_load[slot]) wait_valid[slot] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < WaitSlots; slot++) begin
-      if (req_valid[slot>>WaitW] && wait_take[slot>>WaitW] && wait_fill[slot]) begin
-        wait_req[slot] <= req[slot>>WaitW];
-      end
+      if (wait_load[slot]) wait_req[slot] <= req[slot>>WaitW];
     end
   end
 

@@ -64,6 +64,10 @@ module cbg_meta_cache_wb #(
   logic           [    SlotW-1:0] send_slot;
   logic                           aw_done;
   logic                           beat;
+  logic                           data_done;
+  logic                           aw_fire;
+  logic                           last_fire;
+  logic                           burst_end;
   cbg_pkg::line_t                 send_data;
   logic           [    SlotW-1:0] b_slot;
   logic                           b_fire;
@@ -122,9 +126,7 @@ module cbg_meta_cache_wb #(
         slot_line[free_slot]  <= alloc_line;
         slot_after[free_slot] <= alloc_match;
       end
-      if (w_valid && w_ready && beat) begin
-        slot_sent[send_slot] <= 1'b1;
-      end
+      if (burst_end) slot_sent[send_slot] <= 1'b1;
       if (b_fire) slot_busy[b_slot] <= 1'b0;
     end
   end
@@ -163,12 +165,19 @@ module cbg_meta_cache_wb #(
   );
 
   // Burst sender
+  // The address and the two data beats are offered together and complete in
+  // either order, because a slave may hold AWREADY until it sees WVALID.
+  assign aw_fire   = aw_valid && aw_ready;
+  assign last_fire = w_valid && w_ready && beat;
+  assign burst_end = send_state == SendBurst && (aw_done || aw_fire) && (data_done || last_fire);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       send_state <= SendIdle;
       send_slot  <= '0;
       aw_done    <= 1'b0;
       beat       <= 1'b0;
+      data_done  <= 1'b0;
     end else begin
       unique case (send_state)
         SendIdle: begin
@@ -177,16 +186,16 @@ module cbg_meta_cache_wb #(
             send_slot  <= order_slot;
             aw_done    <= 1'b0;
             beat       <= 1'b0;
+            data_done  <= 1'b0;
           end
         end
         SendRead: send_state <= SendWait;
         SendWait: send_state <= SendBurst;
         SendBurst: begin
-          if (aw_valid && aw_ready) aw_done <= 1'b1;
-          if (w_valid && w_ready) begin
-            beat <= 1'b1;
-            if (beat) send_state <= SendIdle;
-          end
+          if (aw_fire) aw_done <= 1'b1;
+          if (w_valid && w_ready) beat <= 1'b1;
+          if (last_fire) data_done <= 1'b1;
+          if (burst_end) send_state <= SendIdle;
         end
       endcase
     end
@@ -203,9 +212,8 @@ module cbg_meta_cache_wb #(
     w.last = beat;
   end
 
-  // Data beats follow their address
   assign aw_valid = send_state == SendBurst && !aw_done;
-  assign w_valid = send_state == SendBurst && aw_done;
+  assign w_valid = send_state == SendBurst && !data_done;
 
   assign done_valid = b_fire;
   assign done_slot = b_slot;

@@ -8,6 +8,7 @@ module tb_meta_cache;
   localparam int Sets = Cfg.CacheBytes / LineBytes / Ways;
   localparam int Clients = McNumClients;
   localparam int WatchdogCycles = 400_000;
+  localparam int StallCycles = 20_000;
 
   logic clk;
   logic rst_n;
@@ -102,6 +103,17 @@ module tb_meta_cache;
   int sweep_per_mille;
   int fail_percent;
   int isolation_cap;
+  bit writeback_mix;
+
+  typedef enum {
+    ReadyFree,
+    ReadyAwWithW,
+    ReadyAwAfterW,
+    ReadyWAfterAw,
+    ReadyBoth
+  } ready_mode_e;
+
+  ready_mode_e ready_mode;
 
   // ---------------------------------------------------------------------------
   // Reference: flat memory in acceptance order
@@ -512,11 +524,46 @@ module tb_meta_cache;
 
   read_t reads[$];
   write_t addresses[$];
+  line_t bursts[$];
   write_t writes[$];
   int current_read;
   int current_write;
   int write_beat;
   line_t write_data;
+  int data_ahead;
+
+  // Write channel readies
+  // Every mode but free holds a READY until the other channel of its burst
+  // has been seen, so the readies follow the cache's valids in the same
+  // cycle. The state they read is copied at the clock edge, which keeps the
+  // model free of races with the cache.
+  logic aw_coin;
+  logic w_coin;
+  int addresses_waiting;
+  int bursts_waiting;
+  logic beat_taken;
+  logic address_seen;
+  logic data_seen;
+
+  always_comb begin
+    address_seen = addresses_waiting > 0 || (dram_aw_valid && bursts_waiting == 0);
+    data_seen = bursts_waiting > 0 || (addresses_waiting == 0 && (beat_taken || dram_w_valid));
+    dram_aw_ready = aw_coin;
+    dram_w_ready = w_coin;
+    case (ready_mode)
+      ReadyAwWithW: begin
+        dram_aw_ready = aw_coin && dram_w_valid && addresses_waiting == 0 && !beat_taken;
+        if (addresses_waiting == 0) dram_w_ready = dram_aw_valid && dram_aw_ready;
+      end
+      ReadyAwAfterW: dram_aw_ready = aw_coin && data_seen;
+      ReadyWAfterAw: dram_w_ready = w_coin && address_seen;
+      ReadyBoth: begin
+        dram_aw_ready = aw_coin && data_seen;
+        dram_w_ready  = w_coin && address_seen;
+      end
+      default: ;
+    endcase
+  end
 
   function automatic longint due_time();
     return cycle + longint'(latency) + longint'($urandom_range(latency / 2 + 1, 0));
@@ -525,6 +572,7 @@ module tb_meta_cache;
   task automatic dram_reset();
     reads.delete();
     addresses.delete();
+    bursts.delete();
     writes.delete();
     current_read = -1;
     current_write = -1;
@@ -537,8 +585,11 @@ module tb_meta_cache;
     if (!rst_n) begin
       dram_reset();
       dram_ar_ready <= 1'b0;
-      dram_aw_ready <= 1'b0;
-      dram_w_ready  <= 1'b0;
+      aw_coin <= 1'b0;
+      w_coin <= 1'b0;
+      addresses_waiting <= 0;
+      bursts_waiting <= 0;
+      beat_taken <= 1'b0;
     end else begin
       // Read address
       if (dram_ar_valid && dram_ar_ready) begin
@@ -588,7 +639,7 @@ module tb_meta_cache;
         end
       end
 
-      // Write address and data
+      // Write address and data, paired in order whichever comes first
       if (dram_aw_valid && dram_aw_ready) begin
         write_t entry;
         aw_count++;
@@ -598,23 +649,26 @@ module tb_meta_cache;
         addresses.push_back(entry);
       end
       if (dram_w_valid && dram_w_ready) begin
-        if (addresses.size() == 0) $error("W beat ahead of its AW");
+        if (write_beat == 0 && addresses.size() == 0) data_ahead++;
         if (dram_w.strb != '1) $error("write-back with partial strobes");
         if (write_beat == 0) write_data[255:0] = dram_w.data;
         else write_data[511:256] = dram_w.data;
         if (dram_w.last != (write_beat == 1)) $error("W last on the wrong beat");
         write_beat++;
         if (write_beat == 2) begin
-          write_t entry;
-          entry = addresses.pop_front();
-          entry.data = write_data;
-          entry.due = due_time() - longint'(latency / 2);
-          foreach (writes[index]) begin
-            if (writes[index].id == entry.id) $error("AW id %0d reused while in flight", entry.id);
-          end
-          writes.push_back(entry);
+          bursts.push_back(write_data);
           write_beat = 0;
         end
+      end
+      while (addresses.size() != 0 && bursts.size() != 0) begin
+        write_t entry;
+        entry = addresses.pop_front();
+        entry.data = bursts.pop_front();
+        entry.due = due_time() - longint'(latency / 2);
+        foreach (writes[index]) begin
+          if (writes[index].id == entry.id) $error("AW id %0d reused while in flight", entry.id);
+        end
+        writes.push_back(entry);
       end
 
       // Write responses; the data lands when its response is sent
@@ -650,8 +704,11 @@ module tb_meta_cache;
       end
 
       dram_ar_ready <= $urandom_range(99, 0) < ready_percent;
-      dram_aw_ready <= $urandom_range(99, 0) < ready_percent;
-      dram_w_ready  <= $urandom_range(99, 0) < ready_percent;
+      aw_coin <= $urandom_range(99, 0) < ready_percent;
+      w_coin <= $urandom_range(99, 0) < ready_percent;
+      addresses_waiting <= addresses.size();
+      bursts_waiting <= bursts.size();
+      beat_taken <= write_beat == 1;
     end
   end
 
@@ -672,15 +729,32 @@ module tb_meta_cache;
                dut.u_wb.slot_busy[slot], dut.u_wb.slot_sent[slot], dut.u_wb.slot_line[slot],
                dut.u_wb.slot_after[slot]);
     end
+    $display("write sender state %0d slot %0d, DRAM holds %0d addresses and %0d bursts unpaired",
+             dut.u_wb.send_state, dut.u_wb.send_slot, addresses.size(), bursts.size());
     $display("queue entries %0d, %0d requests issued, %0d answered", dut.entry_used, issued,
              answered);
   endtask
+
+  // A hang shows as requests outstanding with no answer for a long time
+  int stalled_cycles;
+  int answered_before;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       dump_state();
       $fatal(1, "watchdog: test did not finish");
+    end
+    if (rst_n && outstanding_count[0] + outstanding_count[1] != 0 && answered == answered_before) begin
+      stalled_cycles++;
+    end else begin
+      stalled_cycles = 0;
+    end
+    answered_before = answered;
+    if (stalled_cycles > StallCycles) begin
+      dump_state();
+      $fatal(1, "watchdog: no answer for %0d cycles with %0d requests outstanding", StallCycles,
+             outstanding_count[0] + outstanding_count[1]);
     end
     if (rst_n && events.dram_error) dram_error_pulses++;
     if (rst_n && check_caps) begin
@@ -1012,9 +1086,19 @@ module tb_meta_cache;
   endtask
 
   initial begin
+    string ready_name;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("latency=%d", latency)) latency = 60;
+    if (!$value$plusargs("ready=%s", ready_name)) ready_name = "free";
+    case (ready_name)
+      "free": ready_mode = ReadyFree;
+      "aw_with_w": ready_mode = ReadyAwWithW;
+      "aw_after_w": ready_mode = ReadyAwAfterW;
+      "w_after_aw": ready_mode = ReadyWAfterAw;
+      "both": ready_mode = ReadyBoth;
+      default: $fatal(1, "unknown ready mode %s", ready_name);
+    endcase
     void'($urandom(seed));
     ready_percent = 80;
     valid_percent = 70;
@@ -1049,6 +1133,10 @@ module tb_meta_cache;
     most_sweeps_outstanding = 0;
     answered_during_sweeps = 0;
     aw_count = 0;
+    data_ahead = 0;
+    stalled_cycles = 0;
+    answered_before = 0;
+    writeback_mix = 1'b0;
     failed_writes = 0;
     cycle = 0;
     issued = 0;
@@ -1118,6 +1206,17 @@ module tb_meta_cache;
         sweep_per_mille = 5;
       end
       "writeback_all_two": op_count = 1_000_000;
+      "writeback_mix": begin
+        // 24 lines on each of 8 sets, mostly written, so many misses evict a
+        // dirty line
+        writeback_mix = 1'b1;
+        write_percent = 70;
+        set_span = 8;
+        tag_span = 24;
+        sync_percent = 10;
+        sweep_per_mille = 4;
+        op_count = 8000;
+      end
       "write_error": begin
         fail_percent = 20;
         sync_percent = 10;
@@ -1211,6 +1310,15 @@ module tb_meta_cache;
       if (sweep_per_mille != 0 && sweep_answers == 0) $error("no write-back of all lines answered");
       if (sweep_answers != 0 && answered_during_sweeps == 0) begin
         $error("no read or write answered while a write-back of all lines was outstanding");
+      end
+    end
+    if (writeback_mix) begin
+      $display("%0d write bursts, %0d with data taken ahead of the address", aw_count, data_ahead);
+      if (aw_count < op_count / 10) $error("only %0d write bursts in a write-back test", aw_count);
+      // Data goes ahead whenever the slave takes a beat before the address,
+      // which every mode but aw_with_w does at random
+      if (ready_mode != ReadyAwWithW && data_ahead == 0) begin
+        $error("write data never taken ahead of its address");
       end
     end
     if (fail_percent != 0) begin
