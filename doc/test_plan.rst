@@ -30,7 +30,8 @@ for the same seed.
        out-of-order responses across IDs, read data interleaved across IDs,
        and SLVERR on address ranges a test marks. A write becomes visible in
        host memory when its write response is issued, so a CQE that overtakes
-       its command's data is caught by the read check.
+       its command's data is caught by the read check. The write channels
+       follow one of the ready modes below (``+host_ready_mode``).
    * - Host NVMe driver
      - SQ and CQ rings in host memory, PRP1 with a random dword offset, PRP2
        as a page or a list pointer with a random qword offset, chained lists
@@ -56,7 +57,8 @@ for the same seed.
        answer a share of line reads and writes with SLVERR or DECERR. Read
        data of an error response is junk, and a failed write leaves the line
        unchanged. The model also keeps the image as acknowledged by write
-       responses, for the durability checks.
+       responses, for the durability checks. The write channels follow one
+       of the ready modes below (``+dram_ready_mode``).
    * - Flash model
      - Command and completion queues and both data streams, a block store,
        latency from 50 to 400 cycles (or full rate), write data checked to
@@ -74,6 +76,36 @@ for the same seed.
        Requests and releases them without a CQE when CC.EN is cleared. On an
        error event it checks that CSTS.CFS is set and, unless a test says
        otherwise, clears it.
+
+AXI4 lets a slave wait for a burst's data before it takes the address, or
+for the address before it takes the data. Both AXI slave models therefore
+have four ready modes, and every mode still tosses its coins for
+back-pressure on top of its rule:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Mode
+     - Rule
+   * - coin (default)
+     - AWREADY and WREADY are independent coin tosses.
+   * - aw_with_w
+     - AWREADY only in a cycle that takes a W beat, or once the data of the
+       burst at the head of the address channel has started.
+   * - w_after_aw
+     - WREADY only once the AWVALID of the beat's burst has been seen.
+   * - both
+     - Both rules at once.
+
+The models set both readies at the falling edge from the valids the block
+has driven since the rising edge, and apply the rule again at the sample
+point. In every mode they check the master's side on the AR, AW and W
+channels (and MSI-X on the host): VALID and payload held until READY, each
+W burst exactly AWLEN + 1 beats long with WLAST on the last, and WVALID not
+waiting for AWREADY. An address that has waited 1,000 cycles with AWREADY
+low and none of its data offered is an error, and in the modes where the
+address waits for data it also ends the test, because nothing can move.
 
 Reference model
 ---------------
@@ -326,6 +358,28 @@ Tests
      - Two Flushes of different namespaces beside four queues of unique
        writes, with the durability check. Prints the Flush latency and the
        write rate.
+   * - random_mixed +dram_ready_mode=aw_with_w
+     - random_mixed (seed 14) with a DRAM slave that takes an address only
+       with or after write data, so cache write-backs must offer data first.
+   * - random_mixed +dram_ready_mode=w_after_aw
+     - random_mixed (seed 15) with a DRAM slave that takes W beats only
+       after their address was offered.
+   * - random_mixed +dram_ready_mode=both
+     - random_mixed (seed 16) with both DRAM rules.
+   * - random_mixed +host_ready_mode=aw_with_w
+     - random_mixed (seed 17) with a host slave that takes an address only
+       with or after write data, on read data and CQE writes alike.
+   * - random_mixed +host_ready_mode=w_after_aw
+     - random_mixed (seed 18) with a host slave that takes W beats only after
+       their address was offered.
+   * - random_mixed +host_ready_mode=both
+     - random_mixed (seed 19) with both host rules.
+   * - write_fua, flush_durable +dram_ready_mode=aw_with_w
+     - The durability tests (seeds 34 and 35) with DRAM addresses taken only
+       with data, so each FUA or Flush waits on write-backs under that rule.
+   * - fua_flush_random +dram_ready_mode=both, +host_ready_mode=both
+     - fua_flush_random with both rules on the DRAM (seed 76) or on the host
+       (seed 77).
 
 The write_fua and flush_durable tests also check the durability rule at
 each completion, against the DRAM image as acknowledged by write responses.
@@ -337,10 +391,7 @@ out of reset and that valid payloads stay stable until ready. Every start-up
 also reads CAP, VS and the CSR identification registers,
 and sends Set Features (number of queues) through the admin queue to check
 that firmware's dword 0 reaches the CQE. Every test ends with a quiescent
-check. The tests from write_fua on cover
-behaviour that the specification lists as not yet built or that lies outside
-the first top-level scope, and they stand in the known-failures list until it
-lands.
+check.
 
 Performance targets
 -------------------

@@ -55,9 +55,19 @@ class cbg_dram_model;
   int unsigned line_writes;
   int unsigned reordered;
 
+  // Master obligations, and the ready mode from +dram_ready_mode
+  cbg_axi_write_order write_order;
+  cbg_hold_check aw_hold;
+  cbg_hold_check w_hold;
+  cbg_hold_check ar_hold;
+
   function new(virtual cbg_daxi_if #(.IdW(6)) vif, cbg_rng rng);
     this.vif = vif;
     this.rng = rng;
+    write_order = new("dram write", "dram_ready_mode");
+    aw_hold = new("dram AW");
+    w_hold = new("dram W");
+    ar_hold = new("dram AR");
   endfunction
 
   function void reset();
@@ -73,6 +83,10 @@ class cbg_dram_model;
     resp_current = null;
     acked_value.delete();
     pending_writes.delete();
+    write_order.clear();
+    aw_hold.clear();
+    w_hold.clear();
+    ar_hold.clear();
     vif.arready = 0;
     vif.awready = 0;
     vif.wready = 0;
@@ -204,6 +218,7 @@ class cbg_dram_model;
     vif.arready = !in_reset && rng.chance(ar_ready_percent);
     vif.awready = !in_reset && rng.chance(aw_ready_percent);
     vif.wready  = !in_reset && rng.chance(w_ready_percent);
+    apply_ready_rules();
     if (!read_hold) begin
       vif.rvalid = 0;
       if (!in_reset) begin
@@ -242,10 +257,22 @@ class cbg_dram_model;
     end
   endfunction
 
+  // Only ever clears a ready. WREADY goes first, as AWREADY can depend on it.
+  function void apply_ready_rules();
+    if (!write_order.w_allowed(vif.awvalid)) vif.wready = 0;
+    if (!write_order.aw_allowed(vif.wvalid, vif.wready)) vif.awready = 0;
+  endfunction
+
   function void sample ();
     read_hold = 0;
     resp_hold = 0;
     if (in_reset) return;
+    aw_hold.check(vif.awvalid, vif.awready, {
+                  vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst});
+    w_hold.check(vif.wvalid, vif.wready, {vif.wdata, vif.wstrb, vif.wlast});
+    ar_hold.check(vif.arvalid, vif.arready, {
+                  vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst});
+    write_order.sample(vif.awvalid, vif.awready, vif.awlen, vif.wvalid, vif.wready, vif.wlast);
     read_hold = vif.rvalid && !vif.rready;
     resp_hold = vif.bvalid && !vif.bready;
     if (vif.bvalid && vif.bready && resp_current != null) begin
@@ -337,6 +364,10 @@ class cbg_dram_model;
       @(negedge vif.clk);
       drive();
       #1;
+
+      // Again at the sample point, as a reset that ends at the falling edge
+      // raises every ready after drive may have run
+      apply_ready_rules();
       sample ();
     end
   endtask
