@@ -15,13 +15,43 @@ reach the record.
    * - Module
      - Role
    * - ``cbg_cq_post_hold``
-     - Constant-time holds, one linked list per domain and class.
+     - Constant-time holds, one linked list per domain and class, with
+       per-domain shares of the store.
    * - ``cbg_cq_post_record``
      - Per-slot command records, one update a cycle.
    * - ``cbg_cq_post_queue``
      - Queue table, head doorbells, per-CQ lists and the CQE writes.
    * - ``cbg_cq_post_irq``
      - Interrupt coalescing per MSI-X vector.
+
+Store shares of the constant-time hold
+--------------------------------------
+
+A held result has already given back its task tag, so the hold keeps it in a
+store of its own with NumTags entries. With one store for everybody, a domain
+whose class means are far apart could fill it, and the result at the input
+would then stall every domain and CQ behind it. We give every domain a share
+of the store instead (DOM_CT_SHARE) and count each domain's held results in
+flops. A domain at its share releases its own oldest held result early and
+puts the new one in its place, so the input never waits for store space and
+only the flooding domain loses some of its hold.
+
+The oldest held result of a domain is the oldest of the heads of its three
+class lists, whose arrival times already sit in flops, so picking it costs
+three compares and no search. The pick is registered a cycle ahead to keep
+the compares off the release path. The early release takes the output slot
+that a passing result would take, and the new result is appended with the
+entry index that the released one frees. An early release waits while one of the
+domain's lists loads its next head from the link RAM, which takes the cycle
+after a release from a list of more than one result.
+
+We also looked at holding per command, in a store indexed by command slot.
+The slot floors and caps of the namespaces bound such a store per tenant
+too, but it needs an entry per slot, many more than there are tags, and a
+command's chunks would no longer wait in the per-domain and per-class lists
+that let us check only the list heads. The shares keep the store at the tag
+count, keep the lists as they are, and keep the weaker hold inside the
+domain that floods it.
 
 Interrupt coalescing
 --------------------
@@ -92,3 +122,13 @@ request covers is hit often. ``irq_late_b`` writes pairs of CQEs on one CQ
 with count 0 and time 0, their responses three cycles apart and ready held
 high, so the first request is taken one cycle after the second response. Each
 pair must make exactly one request.
+
+The testbench's constant-time model keeps the held results it expects in the
+store and predicts every early release from the shares. ``ct_share`` takes
+domain 5 past its share, first with arrivals 40 cycles apart in two classes
+so that each early release is matched by its wait, then with a burst of 300
+results mixed with held results of domain 6 and results that need no hold.
+``ct_share_zero`` gives domain 7 a share of 0, and ``ct_share_over``
+oversubscribes the shares and fills the store. All three require the early
+releases of every domain to match the model exactly and no result to wait
+more than 8 cycles at the input.

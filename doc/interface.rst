@@ -687,9 +687,56 @@ arrival order. All results of a queue share one hold at any moment, so a
 result never waits for a result of another domain or class, and the results
 of other commands, domains and CQs pass while it is held. The results that
 come due in one cycle leave one per cycle, and a queue releases at most one
-result every three cycles. The held results of all queues share one store of
-as many entries as there are task tags. When it is full, a result that has to
-be held waits at the input, and results behind it wait too.
+result every three cycles.
+
+The held results of all queues share one store of as many entries as there
+are task tags (256 in the full configuration, 64 in the layout
+configuration). Each domain may keep at most its share of the store in held
+results, which firmware sets in DOM_CT_SHARE. Every share resets to a
+sixteenth of the store (16 and 4 entries), so the reset shares of the 16
+domains add up to the store exactly. Firmware may raise a share as long as
+the shares of all domains add up to at most the store size. Only then is
+every domain sure of its share, because the store cannot fill.
+
+When a result that has to be held arrives for a domain that already holds its
+share, or while the store is full, the block releases the domain's own oldest
+held result at once, before its hold has run out, and puts the new result in
+the store in its place. The oldest result is the one that arrived first among
+the domain's three class queues. The store can only be full when firmware
+oversubscribed the shares. If the domain holds nothing, because its share is
+0 or because the store is full of other domains' results, the new result
+itself passes without a hold. The result released in either case is an early
+release. Every release made this way counts as early, even for a result
+whose hold ran out while it waited for its turn at the output. For example,
+with the reset shares of the full configuration, a domain that holds 16
+results and receives a 17th to hold releases its oldest and keeps 16, and
+with share 0 every result of the domain that would be held passes at once.
+
+A result that has to be held never waits at the input for room in the store,
+so a domain that holds long or often delays only its own results. The results
+behind it, whether of other domains, of other classes or needing no hold,
+pass on the next cycles. Results are never dropped or duplicated, each queue
+keeps its arrival order, and a command still completes when its last chunk
+is released.
+
+An early release leaves through the output like a result that needs no hold,
+and it follows these rate limits:
+
+- a release that is due and an early release or passing result take turns at
+  the output when both wait, one each cycle,
+- after a queue releases a result it takes one cycle to bring its next
+  result forward, and an early release of the queue's domain waits for it,
+- the block picks the oldest result a cycle before it releases it, so an
+  early release leaves the output one cycle later than a passing result
+  would, and a domain releases at most one held result early every two
+  cycles,
+- the result that caused the early release waits at the input until the
+  output takes the released result, as a passing result does.
+
+Every early release counts in chunk_held and adds the cycles it waited to
+held_cycles like any released result, where a result that passed without a
+hold adds 0. It also counts in the ct_early statistic and in the domain's
+DOM_CT_EARLY register and raises the ct_early event.
 
 The mode is sampled per command at dispatch. A namespace may switch it on or
 off with writes in flight, and each command keeps the mode it was dispatched

@@ -58,7 +58,7 @@ Range             Contents
 0x0000 - 0x004F   identification and global configuration
 0x0080 - 0x00E3   status, controls, events and the NVMe register shadows
 0x0100 - 0x01FF   mailbox
-0x0200 - 0x026F   statistics, 14 counters of 8 bytes
+0x0200 - 0x0277   statistics, 15 counters of 8 bytes
 0x0400 - 0x05FF   domain table, 0x20 bytes per domain
 0x0600 - 0x07FF   salted midstates, 0x20 bytes per domain, write-only
 0x0800 - 0x0FFF   namespace table, 0x40 bytes per namespace
@@ -117,7 +117,7 @@ Offset  Register            Access  Fields and side effects
 0x0A8   RING_LOAD_TAIL      RW      ``ring_load_tail`` 31:0 and 39:32 (0x0A8, 0x0AC)
 0x0B0   RING_LOAD           WO      writing bit 0 as 1 pulses ``ring_load_valid``
 0x0C0   EVENTS              W1C     event flags, below
-0x0C4   EVENT_ENABLE        RW      one enable per EVENTS bit (8:0)
+0x0C4   EVENT_ENABLE        RW      one enable per EVENTS bit (9:0)
 0x0C8   CC                  RO      the last value the host wrote to CC
 0x0CC   CSTS                RW      RDY (0), CFS (1), SHST (3:2), shown in BAR0 CSTS
 0x0D0   AQA                 RO      BAR0 AQA
@@ -153,12 +153,14 @@ Bit  Name               Set by
 6    cc_written         a host write to CC
 7    dma_done           the answer to an admin DMA request
 8    sqe_pending        read-only level: an admin SQE waits in the mailbox
+9    ct_early           an early release of a held constant-time result
 ===  =================  ===========================================================
 
 Domain table
 ------------
 
-Domain d sits at 0x400 + 0x20 d and feeds ``dom_cfg[d]``.
+Domain d sits at 0x400 + 0x20 d. All of its registers are read-write, and
+every one except DOM_CT_EARLY feeds ``dom_cfg[d]``.
 
 ======  ==============  ============================================================
 Offset  Register        Fields
@@ -169,11 +171,20 @@ Offset  Register        Fields
 0x08    DOM_CT_UNIQUE   ct_seed_unique (19:0)
 0x0C    DOM_CT_DUP      ct_seed_dup (19:0)
 0x10    DOM_CT_WAITED   ct_seed_waited (19:0)
+0x14    DOM_CT_SHARE    ct_share (8:0), reset NumTags / 16 (16 full, 4 layout)
+0x18    DOM_CT_EARLY    early_count (15:0), reset 0
 ======  ==============  ============================================================
 
 A write to DOM_CT_UNIQUE, DOM_CT_DUP or DOM_CT_WAITED also restarts that
 class's constant-time running mean of the domain from the value written, as
 described in the specification's section on constant-time completion.
+
+DOM_CT_SHARE is the most held results the domain may keep in the
+constant-time store. The reset shares of the 16 domains add up to the store
+size (NumTags entries), and firmware that raises one share must lower others
+so that the sum stays at or below it. DOM_CT_EARLY counts the domain's early
+releases and stops at 0xFFFF. A write sets it to the value written, and a
+write wins over a count in the same cycle.
 
 Namespace table and token buckets
 ---------------------------------
@@ -249,8 +260,9 @@ Statistics
 ----------
 
 Counter i is 48 bits wide. Counters 0 to 12 count the pulses of bit i of
-``stat_t``, and counter 13 adds up ``held_cycles``, the cycles for which each
-released chunk was held. The low word of counter i is at 0x200 + 8 i and its
+``stat_t``, counter 13 adds up ``held_cycles``, the cycles for which each
+released chunk was held, and counter 14 counts early releases of held
+constant-time results. The low word of counter i is at 0x200 + 8 i and its
 high word (bits 47:32 in 15:0) at 0x204 + 8 i. Reading a low word latches the
 high half of that counter, and a following read of any high word returns the
 latched value, so firmware reads low then high and gets one consistent 48-bit
@@ -275,11 +287,12 @@ i   Counter            Counts
 11  cmd_error          I/O completions with a status other than success
 12  cmd_done           I/O completions
 13  held_cycles        the cycles for which released chunks were held, summed
+14  ct_early           held results released early, all domains together
 ==  =================  ==========================================================
 
 The header and the register package name these indices too, from
-``CBG_STAT_CHUNK_HELD`` (``StatChunkHeld``) to ``CBG_STAT_HELD_CYCLES``
-(``StatHeldCycles``).
+``CBG_STAT_CHUNK_HELD`` (``StatChunkHeld``) to ``CBG_STAT_CT_EARLY``
+(``StatCtEarly``).
 
 Mailbox
 -------

@@ -200,6 +200,7 @@ package cbg_pkg;
     logic [SpanW-1:0] ct_seed_unique;
     logic [SpanW-1:0] ct_seed_dup;
     logic [SpanW-1:0] ct_seed_waited;
+    logic [TagW:0]    ct_share;
   } dom_cfg_t;
 
   typedef enum logic {

@@ -86,7 +86,8 @@ package cbg_regs_pkg;
   localparam int unsigned EvtCcWritten = 6;
   localparam int unsigned EvtDmaDone = 7;
   localparam int unsigned EvtSqePending = 8;
-  localparam int unsigned EventBits = 9;
+  localparam int unsigned EvtCtEarly = 9;
+  localparam int unsigned EventBits = 10;
 
   // Mailbox
   localparam reg_addr_t CsrMboxStatus = 16'h0100;
@@ -126,6 +127,7 @@ package cbg_regs_pkg;
   localparam int unsigned StatCmdError = 11;
   localparam int unsigned StatCmdDone = 12;
   localparam int unsigned StatHeldCycles = 13;
+  localparam int unsigned StatCtEarly = 14;
 
   // Per-domain table
   localparam reg_addr_t CsrDom = 16'h0400;
@@ -135,6 +137,8 @@ package cbg_regs_pkg;
   localparam reg_addr_t DomCtUnique = 16'h0008;
   localparam reg_addr_t DomCtDup = 16'h000C;
   localparam reg_addr_t DomCtWaited = 16'h0010;
+  localparam reg_addr_t DomCtShare = 16'h0014;
+  localparam reg_addr_t DomCtEarly = 16'h0018;
 
   // Salted midstates, word w of domain d
   localparam reg_addr_t CsrMidstate = 16'h0600;

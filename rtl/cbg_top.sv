@@ -155,6 +155,8 @@ module cbg_top
   dom_t ct_seed_domain;
   ct_class_e ct_seed_class;
   logic [HeldW-1:0] held_cycles;
+  logic ct_early_valid;
+  dom_t ct_early_domain;
 
   logic tbl_wr_valid;
   tbl_wr_t tbl_wr;
@@ -489,7 +491,9 @@ module cbg_top
       .ring_tail(ring_tail),
       .events(all_events),
       .stats(all_stats),
-      .held_cycles(held_cycles)
+      .held_cycles(held_cycles),
+      .ct_early_valid(ct_early_valid),
+      .ct_early_domain(ct_early_domain)
   );
 
   cbg_sq_fetch #(
@@ -952,7 +956,9 @@ module cbg_top
       .cq_idle(cq_idle),
       .events(cq_post_events),
       .stats(cq_post_stats),
-      .held_cycles(held_cycles)
+      .held_cycles(held_cycles),
+      .ct_early_valid(ct_early_valid),
+      .ct_early_domain(ct_early_domain)
   );
 
   // ---------------------------------------------------------------------------

@@ -81,7 +81,8 @@
 #define CBG_EVT_CC_WRITTEN               6u
 #define CBG_EVT_DMA_DONE                 7u
 #define CBG_EVT_SQE_PENDING              8u
-#define CBG_EVENT_BITS                   9u
+#define CBG_EVT_CT_EARLY                 9u
+#define CBG_EVENT_BITS                   10u
 
 /* Mailbox */
 #define CBG_CSR_MBOX_STATUS              0x0100u
@@ -121,6 +122,7 @@
 #define CBG_STAT_CMD_ERROR               11u
 #define CBG_STAT_CMD_DONE                12u
 #define CBG_STAT_HELD_CYCLES             13u
+#define CBG_STAT_CT_EARLY                14u
 
 /* Per-domain table */
 #define CBG_CSR_DOM                      0x0400u
@@ -130,6 +132,8 @@
 #define CBG_DOM_CT_UNIQUE                0x0008u
 #define CBG_DOM_CT_DUP                   0x000Cu
 #define CBG_DOM_CT_WAITED                0x0010u
+#define CBG_DOM_CT_SHARE                 0x0014u
+#define CBG_DOM_CT_EARLY                 0x0018u
 
 /* Salted midstates, word w of domain d */
 #define CBG_CSR_MIDSTATE                 0x0600u

@@ -61,7 +61,9 @@ module cbg_cq_post
     output logic cq_idle,
     output event_t events,
     output stat_t stats,
-    output logic [HeldW-1:0] held_cycles
+    output logic [HeldW-1:0] held_cycles,
+    output logic ct_early_valid,
+    output dom_t ct_early_domain
 );
 
   typedef struct packed {
@@ -117,6 +119,8 @@ module cbg_cq_post
       .out_data(result),
       .held_valid(held_valid),
       .held_cycles(held_cycles),
+      .early_valid(ct_early_valid),
+      .early_domain(ct_early_domain),
       .busy(hold_busy)
   );
 

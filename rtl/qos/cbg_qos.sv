@@ -108,13 +108,18 @@ module cbg_qos
     input block_t ring_tail,
     input event_t events,
     input stat_t stats,
-    input logic [HeldW-1:0] held_cycles
+    input logic [HeldW-1:0] held_cycles,
+    input logic ct_early_valid,
+    input dom_t ct_early_domain
 );
 
-  // Counter i counts bit i of stat_t, and the one after them adds up held_cycles
+  // Counter i counts bit i of stat_t, and the two after them add up
+  // held_cycles and count early releases
   localparam int unsigned NumStats = $bits(stat_t);
   localparam int unsigned HeldCounter = NumStats;
-  localparam int unsigned NumCounters = NumStats + 1;
+  localparam int unsigned EarlyCounter = NumStats + 1;
+  localparam int unsigned NumCounters = NumStats + 2;
+  localparam int unsigned EarlyCountW = 16;
   localparam int unsigned CounterIndexW = 4;
   localparam int unsigned StatW = 48;
 
@@ -323,7 +328,7 @@ module cbg_qos
   // Events and interrupt
   logic [EventBits-1:0] event_set;
 
-  assign event_set = {1'b0, dma_done_set, cc_written, events};
+  assign event_set = {ct_early_valid, 1'b0, dma_done_set, cc_written, events};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,14 +410,18 @@ module cbg_qos
     end
   end
 
+  logic [EarlyCountW-1:0] early_count[Cfg.NumDomains];
+
   for (genvar dom = 0; dom < Cfg.NumDomains; dom++) begin : g_dom
     logic hit;
 
     assign hit = write_dom && (32'(write_dom_index) == dom);
 
+    // Shares reset to an even split of the constant-time store
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         dom_cfg[dom] <= '0;
+        dom_cfg[dom].ct_share <= (TagW + 1)'(Cfg.NumTags / Cfg.NumDomains);
       end else if (hit) begin
         case (write_dom_reg)
           DomWeight[4:0]: begin
@@ -425,8 +434,20 @@ module cbg_qos
           DomCtUnique[4:0]: dom_cfg[dom].ct_seed_unique <= write_data[SpanW-1:0];
           DomCtDup[4:0]: dom_cfg[dom].ct_seed_dup <= write_data[SpanW-1:0];
           DomCtWaited[4:0]: dom_cfg[dom].ct_seed_waited <= write_data[SpanW-1:0];
+          DomCtShare[4:0]: dom_cfg[dom].ct_share <= write_data[TagW:0];
           default: ;
         endcase
+      end
+    end
+
+    // Early releases of the domain, saturating
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        early_count[dom] <= '0;
+      end else if (hit && write_dom_reg == DomCtEarly[4:0]) begin
+        early_count[dom] <= write_data[EarlyCountW-1:0];
+      end else if (ct_early_valid && 32'(ct_early_domain) == dom && early_count[dom] != '1) begin
+        early_count[dom] <= early_count[dom] + EarlyCountW'(1);
       end
     end
   end
@@ -557,6 +578,8 @@ module cbg_qos
 
       if (stat == HeldCounter) begin : g_held
         assign increment = StatW'(held_cycles);
+      end else if (stat == EarlyCounter) begin : g_early
+        assign increment = StatW'(ct_early_valid);
       end else begin : g_pulse
         assign increment = StatW'(stats[stat]);
       end
@@ -646,6 +669,8 @@ module cbg_qos
           DomCtUnique[4:0]: read_data = 32'(read_dom.ct_seed_unique);
           DomCtDup[4:0]: read_data = 32'(read_dom.ct_seed_dup);
           DomCtWaited[4:0]: read_data = 32'(read_dom.ct_seed_waited);
+          DomCtShare[4:0]: read_data = 32'(read_dom.ct_share);
+          DomCtEarly[4:0]: read_data = 32'(early_count[read_dom_index]);
           default: ;
         endcase
       end
@@ -749,6 +774,15 @@ module cbg_qos
 
   assert property (@(posedge clk) disable iff (!rst_n) tbl_wr_valid |-> tbl_wr.word < 4'd8)
   else $error("table word out of range");
+
+  // Early counts stop at their limit
+  for (genvar dom = 0; dom < Cfg.NumDomains; dom++) begin : g_early_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        early_count[dom] == '1 &&
+        !(write_dom && 32'(write_dom_index) == dom && write_dom_reg == DomCtEarly[4:0]) |=>
+        early_count[dom] == '1)
+    else $error("early count wrapped");
+  end
 `endif
 
 endmodule

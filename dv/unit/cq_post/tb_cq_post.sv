@@ -31,6 +31,7 @@ module tb_cq_post;
   bit share_vectors = 1;
   int ct_percent = 0;
   int hold_slack = 6;
+  int stall_limit = 0;
 
   // Model state shared by the processes below
   bit setup_done = 0;
@@ -59,6 +60,8 @@ module tb_cq_post;
   dom_t ct_seed_domain;
   ct_class_e ct_seed_class;
   logic [HeldW-1:0] held_cycles;
+  logic ct_early_valid;
+  dom_t ct_early_domain;
   logic cq_db_valid;
   doorbell_t cq_db;
   logic tbl_wr_valid;
@@ -141,7 +144,9 @@ module tb_cq_post;
       .cq_idle(cq_idle),
       .events(events),
       .stats(stats),
-      .held_cycles(held_cycles)
+      .held_cycles(held_cycles),
+      .ct_early_valid(ct_early_valid),
+      .ct_early_domain(ct_early_domain)
   );
 
   // ---------------------------------------------------------------------------
@@ -273,10 +278,26 @@ module tb_cq_post;
 
   // Means are kept as 64 times their value, as exponential means of weight 1/64
   longint unsigned ct_mean[Cfg.NumDomains][4];
-  int expected_holds[$];
   int held_expected = 0;
   int held_seen = 0;
   bit ct_directed = 0;
+
+  // Held results the model expects in the store, in arrival order, and early
+  // releases not yet seen. An early release changes its entry's hold to the
+  // cycles it actually waited and leaves the store at once.
+  typedef struct {
+    int slot;
+    int domain;
+    int arrival;
+    int hold;
+    bit early;
+  } held_t;
+
+  held_t held_store[$];
+  int slot_releases[int][$];
+  int early_expected[Cfg.NumDomains];
+  int early_seen[Cfg.NumDomains];
+  int early_total = 0;
 
   function automatic int seed_of(int domain, ct_class_e ct_class);
     case (ct_class)
@@ -319,6 +340,48 @@ module tb_cq_post;
     end
   endtask
 
+  // A command's CQE may not come before the last predicted release of its chunks
+  function automatic void update_earliest(int slot);
+    commands[slot].earliest_cqe = 0;
+    foreach (slot_releases[slot][i])
+    if (slot_releases[slot][i] > commands[slot].earliest_cqe)
+      commands[slot].earliest_cqe = slot_releases[slot][i];
+    foreach (held_store[i])
+    if (held_store[i].slot == slot && held_store[i].arrival + held_store[i].hold >
+        commands[slot].earliest_cqe)
+      commands[slot].earliest_cqe = held_store[i].arrival + held_store[i].hold;
+  endfunction
+
+  // A result to hold for a domain at its share, or with the store full,
+  // releases the domain's oldest held result, or passes if there is none.
+  function automatic void model_store(int slot, int domain, int hold);
+    int count = 0;
+    int stored = 0;
+    int oldest = -1;
+    foreach (held_store[i]) begin
+      if (!held_store[i].early) begin
+        stored++;
+        if (held_store[i].domain == domain) begin
+          count++;
+          if (oldest < 0) oldest = i;
+        end
+      end
+    end
+    if (count < int'(dom_cfg[domain].ct_share) && stored < int'(Cfg.NumTags)) begin
+      held_store.push_back('{slot, domain, int'(cycle), hold, 0});
+    end else if (oldest >= 0) begin
+      early_expected[domain]++;
+      held_store[oldest].hold  = int'(cycle) - held_store[oldest].arrival;
+      held_store[oldest].early = 1;
+      update_earliest(held_store[oldest].slot);
+      held_store.push_back('{slot, domain, int'(cycle), hold, 0});
+    end else begin
+      early_expected[domain]++;
+      held_store.push_back('{slot, domain, int'(cycle), 0, 1});
+    end
+    update_earliest(slot);
+  endfunction
+
   // Every accepted result goes through the model, which predicts its hold
   always @(negedge clk) begin
     if (rst_n && task_done_valid && task_done_ready) begin
@@ -330,11 +393,8 @@ module tb_cq_post;
         automatic int hold_before = model_hold(d, task_done.ct_class);
         ct_mean[d][c] = ct_mean[d][c] - (ct_mean[d][c] >> 6) + longint'(task_done.span);
         if (hold_before > 0) begin
-          automatic int hold_after = model_hold(d, task_done.ct_class);
-          expected_holds.push_back(hold_after);
           held_expected++;
-          if (int'(cycle) + hold_after > commands[slot].earliest_cqe)
-            commands[slot].earliest_cqe = int'(cycle) + hold_after;
+          model_store(slot, d, model_hold(d, task_done.ct_class));
         end
       end
     end
@@ -346,22 +406,30 @@ module tb_cq_post;
       automatic int found = -1;
       held_seen++;
       // The largest predicted hold that fits, so a late release takes no
-      // prediction that a shorter release still needs
-      foreach (expected_holds[i]) begin
-        if (int'(held_cycles) >= expected_holds[i] &&
-            int'(held_cycles) <= expected_holds[i] + hold_slack &&
-            (found < 0 || expected_holds[i] > expected_holds[found]))
+      // prediction that a shorter release still needs. The wait of an early
+      // release starts when its result got past the input, which may be a
+      // few cycles after the model saw it taken.
+      foreach (held_store[i]) begin
+        if (int'(held_cycles) >= held_store[i].hold - (held_store[i].early ? hold_slack : 0) &&
+            int'(held_cycles) <= held_store[i].hold + hold_slack &&
+            (found < 0 || held_store[i].hold > held_store[found].hold))
           found = i;
       end
       if (found < 0) begin
         $error("chunk released after %0d cycles, no predicted hold matches", held_cycles);
         errors++;
       end else begin
-        expected_holds.delete(found);
+        slot_releases[held_store[found].slot].push_back(
+            held_store[found].arrival + held_store[found].hold);
+        held_store.delete(found);
       end
     end else if (rst_n && held_cycles != 0) begin
       $error("held_cycles %0d without a released chunk", held_cycles);
       errors++;
+    end
+    if (rst_n && ct_early_valid) begin
+      early_seen[int'(ct_early_domain)]++;
+      early_total++;
     end
   end
 
@@ -499,6 +567,90 @@ module tb_cq_post;
              cqe_cycle[slot_c], cqe_cycle[slot_d]);
       errors++;
     end
+  endtask
+
+  // Waits until every queued result has been offered and taken
+  task automatic wait_results_taken();
+    wait (done_pool.size() == 0);
+    @(negedge clk);
+    while (task_done_valid) @(negedge clk);
+  endtask
+
+  // Domain 5 goes past its share with long holds while held results of
+  // domain 6 and results that need no hold keep passing
+  task automatic ct_share_sequence();
+    result_t flood[$];
+
+    write_seed(5, CtUnique, 60000);
+    repeat (4) @(posedge clk);
+
+    // Arrivals far enough apart that each early release is told apart by its
+    // wait, with the classes mixed so that the oldest is taken across lists
+    for (int i = 0; i < int'(dom_cfg[5].ct_share) + 6; i++) begin
+      automatic ct_class_e ct_class = (i % 3 == 2) ? CtDupWaited : CtDuplicate;
+      ct_command('{chunk(1, 5, ct_class, seed_of(5, ct_class))});
+      repeat (40) @(posedge clk);
+    end
+
+    // A burst of domain 5 with the other results drawn in between
+    for (int i = 0; i < 300; i++) begin
+      automatic ct_class_e ct_class = (i % 4 == 3) ? CtDupWaited : CtDuplicate;
+      flood.push_back(chunk(1, 5, ct_class, seed_of(5, ct_class)));
+    end
+    ct_command(flood);
+    for (int i = 0; i < 8; i++) begin
+      ct_command('{chunk(1, 6, CtDuplicate, seed_of(6, CtDuplicate)), chunk(0, 6, CtUnique, 500),
+                 chunk(1, 5, CtUnique, 60000), chunk(1, 6, CtNone, 0)});
+    end
+    wait_idle_commands();
+  endtask
+
+  // Every result of domain 7 that would be held passes at once
+  task automatic ct_share_zero_sequence();
+    @(posedge clk);
+    #1;
+    dom_cfg[7].ct_share = '0;
+    for (int i = 0; i < 20; i++) begin
+      ct_command('{chunk(1, 7, CtDuplicate, seed_of(7, CtDuplicate)),
+                 chunk(1, 8, CtDuplicate, seed_of(8, CtDuplicate)), chunk(0, 7, CtUnique, 100)});
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+    end
+    wait_idle_commands();
+  endtask
+
+  // Shares of domains 0 to 3 add up to more than the store. Once the store is
+  // full, domain 2 (below its share) releases its own oldest, and domains 3
+  // and 4, which hold nothing, pass their results at once.
+  task automatic ct_share_over_sequence();
+    @(posedge clk);
+    #1;
+    for (int d = 0; d < 4; d++) dom_cfg[d].ct_share = (TagW + 1)'(100);
+    for (int d = 0; d < 4; d++) write_seed(d, CtUnique, 60000);
+    repeat (4) @(posedge clk);
+
+    // Each list gets a result every few cycles at most, so that the releases
+    // of a list keep up with their holds once they come due
+    for (int i = 0; i < 50; i++) begin
+      automatic result_t fill[$];
+      for (int d = 0; d < 3; d++) begin
+        if (d < 2 || i < (int'(Cfg.NumTags) - 200) / 2) begin
+          fill.push_back(chunk(1, d, CtDuplicate, seed_of(d, CtDuplicate)));
+          fill.push_back(chunk(1, d, CtDupWaited, seed_of(d, CtDupWaited)));
+        end
+      end
+      ct_command(fill);
+      wait_results_taken();
+      repeat (2) @(posedge clk);
+    end
+    wait_results_taken();
+    repeat (20) @(posedge clk);
+
+    for (int i = 0; i < 10; i++) begin
+      ct_command('{chunk(1, 3, CtDuplicate, seed_of(3, CtDuplicate)),
+                 chunk(1, 2, CtDupWaited, seed_of(2, CtDupWaited)),
+                 chunk(1, 4, CtDuplicate, seed_of(4, CtDuplicate)), chunk(0, 1, CtDuplicate, 100)});
+    end
+    wait_idle_commands();
   endtask
 
   // The mode flips per command with commands of both modes in flight
@@ -777,6 +929,7 @@ module tb_cq_post;
     end
     commands[slot].cqe_seen = 1;
     cqe_cycle[slot] = int'(cycle);
+    slot_releases.delete(slot);
     if (int'(cycle) < commands[slot].earliest_cqe) begin
       $error("CQE of slot %0d at %0d, its holds end at %0d", slot, cycle,
              commands[slot].earliest_cqe);
@@ -1189,8 +1342,10 @@ module tb_cq_post;
       free_slots.push_back(slot * 10 + $urandom_range(0, 9));
     foreach (uncovered[v]) uncovered[v].delete();
     foreach (ct_mean[d, c]) ct_mean[d][c] = 0;
-    expected_holds.delete();
-    {held_expected, held_seen} = '0;
+    held_store.delete();
+    slot_releases.delete();
+    {held_expected, held_seen, early_total} = '0;
+    foreach (early_expected[d]) {early_expected[d], early_seen[d]} = '0;
     for (int q = 0; q < NumQueues; q++) begin
       cq_unconsumed[q].delete();
       cq_entry[q].delete();
@@ -1229,6 +1384,16 @@ module tb_cq_post;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
+
+  // Longest run of cycles with a result offered and not taken
+  int input_stall = 0;
+  int input_stall_max = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && task_done_valid && !task_done_ready) input_stall++;
+    else input_stall = 0;
+    if (input_stall > input_stall_max) input_stall_max = input_stall;
+  end
 
   initial begin : watchdog
     #(10 * 2_000_000);
@@ -1301,6 +1466,17 @@ module tb_cq_post;
         ready_percent = 100;
         b_delay_max = 2;
       end
+      "ct_share", "ct_share_zero", "ct_share_over": begin
+        // An early release waits at most two cycles for its pick and one
+        // for a due release at the output, and the record takes a result
+        // every cycle, so eight cycles leave margin but no room for a stall
+        ct_directed = 1;
+        hold_slack = 12;
+        stall_limit = 8;
+        commands_to_run = 0;
+        ready_percent = 100;
+        b_delay_max = 2;
+      end
       default:   $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1310,7 +1486,10 @@ module tb_cq_post;
     cq_db = '0;
     host_b_valid = 1'b0;
     host_b = '0;
-    foreach (dom_cfg[d]) dom_cfg[d] = '0;
+    foreach (dom_cfg[d]) begin
+      dom_cfg[d] = '0;
+      dom_cfg[d].ct_share = (TagW + 1)'(Cfg.NumTags / Cfg.NumDomains);
+    end
     ct_seed_valid  = 1'b0;
     ct_seed_domain = '0;
     ct_seed_class  = CtNone;
@@ -1333,6 +1512,9 @@ module tb_cq_post;
     if (test_name == "ct_hold") ct_hold_sequence();
     if (test_name == "ct_lists") ct_lists_sequence();
     if (test_name == "ct_mode") ct_mode_sequence();
+    if (test_name == "ct_share") ct_share_sequence();
+    if (test_name == "ct_share_zero") ct_share_zero_sequence();
+    if (test_name == "ct_share_over") ct_share_over_sequence();
     if (test_name == "irq_late_b") late_b_sequence();
 
     // Doorbells the DUT must refuse
@@ -1405,9 +1587,25 @@ module tb_cq_post;
       errors++;
     end
 
-    if (held_seen != held_expected || expected_holds.size() != 0) begin
+    if (held_seen != held_expected || held_store.size() != 0) begin
       $error("%0d chunks released from holds, %0d predicted, %0d unmatched", held_seen,
-             held_expected, expected_holds.size());
+             held_expected, held_store.size());
+      errors++;
+    end
+    foreach (early_expected[d]) begin
+      if (early_seen[d] != early_expected[d]) begin
+        $error("domain %0d made %0d early releases, %0d predicted", d, early_seen[d],
+               early_expected[d]);
+        errors++;
+      end
+    end
+    if (stall_limit > 0 && input_stall_max > stall_limit) begin
+      $error("a result waited %0d cycles at the input, more than %0d", input_stall_max,
+             stall_limit);
+      errors++;
+    end
+    if (stall_limit > 0 && early_total == 0) begin
+      $error("no early release");
       errors++;
     end
     if (ct_directed && held_expected == 0) begin
@@ -1427,6 +1625,7 @@ module tb_cq_post;
 
     $display("%0d commands, %0d CQEs, %0d discards, %0d MSI-X, %0d B errors, %0d held",
              issued_commands, seen_cqes, discards, msix_seen, b_errors_sent, held_seen);
+    $display("%0d early releases, longest input wait %0d cycles", early_total, input_stall_max);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;

@@ -9,6 +9,9 @@ module tb_qos;
   localparam int NumNs = Cfg.NumNs;
   localparam int NumDomains = Cfg.NumDomains;
 
+  // Reset share of every domain, a sixteenth of the 256-entry store
+  localparam int CtShareReset = 16;
+
   string test_name;
   int unsigned seed = 0;
   int errors = 0;
@@ -44,6 +47,8 @@ module tb_qos;
   dom_t ct_seed_domain;
   ct_class_e ct_seed_class;
   logic [HeldW-1:0] held_cycles;
+  logic ct_early_valid;
+  dom_t ct_early_domain;
   logic admin_sqe_valid, admin_sqe_ready;
   admin_sqe_t admin_sqe;
   logic admin_cpl_valid, admin_cpl_ready;
@@ -161,7 +166,9 @@ module tb_qos;
       .ring_tail(ring_tail),
       .events(events),
       .stats(stats),
-      .held_cycles(held_cycles)
+      .held_cycles(held_cycles),
+      .ct_early_valid(ct_early_valid),
+      .ct_early_domain(ct_early_domain)
   );
 
   function automatic bit coin(int percent);
@@ -313,7 +320,7 @@ module tb_qos;
     add_reg(CsrRingLoadHeadHi, 32'h0000_00FF);
     add_reg(CsrRingLoadTailLo, 32'hFFFF_FFFF);
     add_reg(CsrRingLoadTailHi, 32'h0000_00FF);
-    add_reg(CsrEventEnable, 32'h0000_01FF);
+    add_reg(CsrEventEnable, 32'h0000_03FF);
     add_reg(CsrCplSlot, 32'h0000_03FF);
     add_reg(CsrCplDw0, 32'hFFFF_FFFF);
     add_reg(CsrCplStatus, 32'h0000_07FF);
@@ -346,6 +353,8 @@ module tb_qos;
       add_reg(base + DomCtUnique, 32'h000F_FFFF);
       add_reg(base + DomCtDup, 32'h000F_FFFF);
       add_reg(base + DomCtWaited, 32'h000F_FFFF);
+      add_reg(base + DomCtShare, 32'h0000_01FF, RegRw, 32'(CtShareReset));
+      add_reg(base + DomCtEarly, 32'h0000_FFFF);
     end
   endfunction
 
@@ -424,6 +433,7 @@ module tb_qos;
       expect_dom.ct_seed_unique = model_value(base + DomCtUnique) [19:0];
       expect_dom.ct_seed_dup = model_value(base + DomCtDup) [19:0];
       expect_dom.ct_seed_waited = model_value(base + DomCtWaited) [19:0];
+      expect_dom.ct_share = model_value(base + DomCtShare) [8:0];
       if (dom_cfg[dom] !== expect_dom) begin
         fail($sformatf("dom_cfg[%0d] %h, expected %h", dom, dom_cfg[dom], expect_dom));
       end
@@ -558,6 +568,28 @@ module tb_qos;
       if (data !== expect_events) fail($sformatf("EVENTS %h, expected %h", data, expect_events));
       if (mgmt_irq !== 1'b0) fail("interrupt with every event masked");
     end
+
+    // An early release of a held result raises ct_early and counts for its domain
+    @(posedge clk);
+    #1;
+    ct_early_valid  = 1'b1;
+    ct_early_domain = dom_t'(3);
+    @(posedge clk);
+    #1;
+    ct_early_valid = 1'b0;
+    model[CsrDom+DomStride*3+DomCtEarly].value += 1;
+    expect_events |= 32'(1 << EvtCtEarly);
+    mgmt_read(CsrEvents, data);
+    if (data !== expect_events) fail($sformatf("EVENTS %h, expected %h", data, expect_events));
+    if (mgmt_irq !== 1'b0) fail("interrupt with every event masked");
+    mgmt_write(CsrEventEnable, 32'(1 << EvtCtEarly));
+    repeat (2) @(posedge clk);
+    if (mgmt_irq !== 1'b1) fail("no interrupt for ct_early");
+    mgmt_write(CsrEvents, 32'(1 << EvtCtEarly));
+    expect_events &= ~32'(1 << EvtCtEarly);
+    repeat (2) @(posedge clk);
+    if (mgmt_irq !== 1'b0) fail("interrupt after ct_early was cleared");
+
     mgmt_write(CsrEventEnable, 32'(1 << EvtTableFull));
     repeat (2) @(posedge clk);
     if (mgmt_irq !== 1'b1) fail("no interrupt for an enabled event");
@@ -741,11 +773,13 @@ module tb_qos;
     if (seed_pulses.size() != 0) fail("seed pulse for a weight write");
   endtask
 
-  // Counters i < NumStats count the stat_t pulses and counter NumStats adds
-  // held_cycles. Two are preloaded below 2^32 and 2^48 to see the carries.
+  // Counters i < NumStats count the stat_t pulses, counter NumStats adds
+  // held_cycles and the next counts early releases. Two are preloaded below
+  // 2^32 and 2^48 to see the carries.
   task automatic run_stats();
     localparam int NumStats = $bits(stat_t);
-    longint unsigned counts[NumStats + 1];
+    longint unsigned counts[NumStats + 2];
+    int saturating_domain = $urandom_range(0, NumDomains - 1);
     longint unsigned preload_low = 64'h0000_0000_FFFF_FFF0;
     longint unsigned preload_wrap = 64'h0000_FFFF_FFFF_F000;
     int carry_counter = $urandom_range(0, NumStats - 1);
@@ -760,21 +794,50 @@ module tb_qos;
     mgmt_write(16'(CsrStat + StatStride * StatHeldCycles + 4), preload_wrap[63:32]);
     counts[carry_counter]  = preload_low;
     counts[StatHeldCycles] = preload_wrap;
+
+    // The early count of one domain starts just below saturation
+    mgmt_write(16'(CsrStat + StatStride * StatCtEarly), 32'h0);
+    mgmt_write(16'(CsrStat + StatStride * StatCtEarly + 4), 32'h0);
+    mgmt_write(16'(CsrDom + DomStride * saturating_domain + DomCtEarly), 32'h0000_FFFC);
+    model[CsrDom+DomStride*saturating_domain+DomCtEarly].value = 32'h0000_FFFC;
+
     for (int cycle_index = 0; cycle_index < 500; cycle_index++) begin
       logic [NumStats-1:0] bits = NumStats'({$urandom, $urandom});
       logic [HeldW-1:0] held = ($urandom_range(0, 3) == 0) ? HeldW'($urandom) : '0;
+      bit early = $urandom_range(0, 2) == 0;
+      int domain = coin(25) ? saturating_domain : $urandom_range(0, NumDomains - 1);
+      int early_addr = CsrDom + DomStride * domain + DomCtEarly;
       @(posedge clk);
       #1;
       stats = stat_t'(bits);
       held_cycles = held;
+      ct_early_valid = early;
+      ct_early_domain = dom_t'(domain);
       for (int i = 0; i < NumStats; i++) counts[i] += longint'(bits[i]);
       counts[StatHeldCycles] += longint'(held);
+      counts[StatCtEarly] += longint'(early);
+      if (early && model[early_addr].value != 32'h0000_FFFF) model[early_addr].value += 1;
     end
     @(posedge clk);
     #1;
     stats = '0;
     held_cycles = '0;
-    for (int i = 0; i <= NumStats; i++) begin
+    ct_early_valid = 1'b0;
+    if (model[CsrDom+DomStride*saturating_domain+DomCtEarly].value != 32'h0000_FFFF)
+      fail("early count of the saturating domain was not driven to its limit");
+    for (int dom = 0; dom < NumDomains; dom++) begin
+      logic [31:0] data;
+      mgmt_read(16'(CsrDom + DomStride * dom + DomCtEarly), data);
+      if (data !== model[CsrDom+DomStride*dom+DomCtEarly].value) begin
+        fail($sformatf(
+             "DOM_CT_EARLY of domain %0d reads %h, expected %h",
+             dom,
+             data,
+             model[CsrDom+DomStride*dom+DomCtEarly].value
+             ));
+      end
+    end
+    for (int i = 0; i <= NumStats + 1; i++) begin
       automatic longint unsigned expected = counts[i] & 64'h0000_FFFF_FFFF_FFFF;
       mgmt_read(16'(CsrStat + StatStride * i), low);
       mgmt_read(16'(CsrStat + StatStride * i + 4), high);
@@ -785,10 +848,12 @@ module tb_qos;
     if (counts[carry_counter] >> 32 == 0) fail("preloaded counter did not reach its carry");
     if (counts[StatHeldCycles] >> 48 == 0) fail("held cycles counter did not wrap");
 
-    // Counter past the last one and the held pulse index read as zero
-    mgmt_read(16'(CsrStat + StatStride * (NumStats + 1)), low);
+    // Counter past the last one reads as zero
+    mgmt_read(16'(CsrStat + StatStride * (NumStats + 2)), low);
     if (low !== 0) fail("statistic past the last counter reads nonzero");
-    if (StatChunkHeld != 0 || StatCmdDone != NumStats - 1) fail("statistics indices out of step");
+    if (StatChunkHeld != 0 || StatCmdDone != NumStats - 1 || StatHeldCycles != NumStats ||
+        StatCtEarly != NumStats + 1)
+      fail("statistics indices out of step");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1233,6 +1298,8 @@ module tb_qos;
     events = '0;
     stats = '0;
     held_cycles = '0;
+    ct_early_valid = 1'b0;
+    ct_early_domain = '0;
 
     repeat (4) @(posedge clk);
     #1;
