@@ -26,6 +26,22 @@ VERILATOR_JOBS ?= 2
 VERILATOR_TOP_JOBS ?= 6
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 	-LDFLAGS -lcrypto
+# These testbenches compile at -O1, which takes less than half the time of
+# Verilator's -Os on the top level, for top-level tests that run about 6%
+# longer. Every test of the unit testbenches listed, and ten of the top
+# level's, wrote the same coverage data at both levels. Index stays at -Os
+# because -O1 is slower still on its 200,000-line initial block. Move a
+# testbench only after comparing the coverage data of its tests, because the
+# stimulus can depend on the level (index drew other stimulus from the same
+# seed at -O0).
+VERILATOR_O1_TESTBENCHES ?= top backend common map_ref models qos regs sha_farm
+verilator_opt = -MAKEFLAGS "OPT_FAST=$(if $(filter $(1),$(VERILATOR_O1_TESTBENCHES)),-O1,-Os)"
+# Verilator's runtime library is the same in every testbench build, so a
+# compiler cache in the build folder compiles it once. The precompiled headers
+# stay out of the cache because of their size (over 100 MB for the top level).
+CCACHE := $(shell command -v ccache)
+verilator_cache = $(if $(CCACHE),OBJCACHE=$(CCACHE) CCACHE_DIR=$(abspath $(BUILD))/ccache \
+	CCACHE_DEPEND=1 CCACHE_SLOPPINESS=time_macros)
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
 SLANG ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
@@ -97,7 +113,8 @@ $(BUILD)/test/%/build.stamp:
 	status=ok; \
 	for need in files.f tests.txt; do [ -f $$dir/$$need ] || status=failed; done; \
 	if [ $$status = ok ] && [ $$sim = verilator ]; then \
-	  $(call top_build_env,$*) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS) \
+	  $(call top_build_env,$*) $(verilator_cache) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS) \
+	    $(call verilator_opt,$(word 2,$(subst /, ,$*))) \
 	    -f $$dir/files.f --top-module tb_$$tb -j $(call top_build_jobs,$*) \
 	    -Mdir $$out/obj -o tb_$$tb > $$out/build.log 2>&1 || status=failed; \
 	fi; \

@@ -100,7 +100,13 @@ testbench and runs every test on fixed seeds in Verilator and in the
 simulator. The top-level tests start the design from a random initial state
 in both. The Verilator testbenches are built with line and branch counters,
 so each Verilator run also writes the coverage data of its test and
-`make coverage` compiles and runs nothing again. The top-level testbench takes longest to compile,
+`make coverage` compiles and runs nothing again. The testbenches listed in
+`VERILATOR_O1_TESTBENCHES`, the top level among them, are compiled at -O1,
+which more than halves the top level's compile time against Verilator's
+default -Os, and the others at -Os. The tests compared at both levels wrote the same
+coverage data. Where ccache is installed, the Verilator runtime library is
+compiled once for all testbenches, in a cache in the build folder. The
+top-level testbench takes longest to compile,
 so its build starts first and compiles on 6 jobs of its own
 (`VERILATOR_TOP_JOBS`), while the unit testbenches, split for 2 jobs each
 (`VERILATOR_JOBS`), compile within make's shared job slots. `make elab` reads the whole
