@@ -2,10 +2,11 @@ Coburg-NVMe design review
 =========================
 
 The architecture was reviewed before any RTL was written, and again later
-with the second set of cases at the end of the table. Each finding below is a
-concrete case that broke the plan, with the change that fixed it and the run
-that shows the fix holds. A row whose test is not written yet says so, and the test plan lists
-what is still missing.
+with the second set of cases at the end of the table. Rows 17 and 18 came
+from a review of the finished RTL rather than of the plan. Each finding below
+is a concrete case that broke the design, with the change that fixed it and
+the run that shows the fix holds. A row whose test is not written yet says
+so, and the test plan lists what is still missing.
 
 .. list-table::
    :header-rows: 1
@@ -184,3 +185,35 @@ what is still missing.
        transactions. The testbench resets its models with the block.
      - Top level: ``reset_mid_traffic``, whose models are reset with the
        block.
+   * - 17
+     - A DRAM controller takes an address only together with its first data
+       beat, which AXI4 allows. The cache's write-back offered its W beats
+       only after AWREADY, so its first write-back deadlocked the cache and
+       every unit behind it. The wired host mux had the same dependency,
+       because it recorded an AW for its W order only when the host took it.
+     - high
+     - A write-back offers its address and first beat in the same cycle and
+       ends when both are taken, in either order. The wired host mux records
+       an AW on the first cycle it is offered. Assertions at the top check
+       that every VALID holds until READY and that no AW waits long without
+       write data.
+     - Unit: ``meta_cache`` test ``writeback_mix`` in every DRAM ready mode,
+       ``writeback`` and ``writeback_all_two`` with the address held for
+       data, and the ``common`` tests ``axi_mux`` in every host ready mode
+       for both mux forms. Top level: ``random_mixed``, ``write_fua``,
+       ``flush_durable`` and ``fua_flush_random`` with DRAM and host ready
+       modes. Formal: the W lead property of ``axi_mux``.
+   * - 18
+     - A constant-time domain with its class means far apart holds every
+       result for tens of thousands of cycles. Held results had given back
+       their task tags, so at the full write rate they filled the shared hold
+       store, and the result at the store's input then stalled every result
+       behind it, of every domain and CQ.
+     - high
+     - Every domain has a share of the store, set by firmware and reset to a
+       sixteenth of it. A domain at its share releases its own oldest held
+       result early and counts it, so the store never refuses a result and
+       only that domain's hold weakens.
+     - Unit: ``cq_post`` tests ``ct_share``, ``ct_share_zero`` and
+       ``ct_share_over``, ``qos`` register tests. Top level:
+       ``ct_isolation`` and ``ct_share_zero``.

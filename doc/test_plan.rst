@@ -239,6 +239,32 @@ Tests
        6,000 cycles under writes. Namespace 2 of the same domain runs without
        the mode, and its duplicates must be more than 2% faster than its
        unique writes.
+   * - ct_isolation
+     - Namespace 1 (domain 0, share raised to 24) in constant-time mode
+       floods unique writes of 8 chunks at depth 64 with a duplicate seed of
+       120,000 cycles, so every chunk would be held far longer than the
+       flood takes to fill 256 entries. Namespace 3 (domain 1) meanwhile
+       alternates reads of 64 written chunks with unique writes, 1,200
+       commands at depth 8. The same traffic runs again after a reset with
+       the mode off. Each run starts from its own reset with every model's
+       generator reseeded to the same value and the host page layout,
+       command ids and chunk contents restarted, so the two runs see the
+       same stimulus and differ only in the mode. Namespace 3's mean and 99th
+       percentile in the first run may be at most 5% above the second. Its
+       traffic must end within 1,800,000 cycles, and none of its commands may
+       take more than a quarter of the seed. In the first run chunk_held must
+       grow by every flood chunk and ct_early by all of them but the share. Domain 0's
+       DOM_CT_EARLY must grow as ct_early does and the ct_early event must
+       be set, while every other domain's DOM_CT_EARLY stays 0. Nothing is
+       held in the second run, and every DOM_CT_SHARE reads 16 after each
+       reset.
+   * - ct_share_zero
+     - Namespace 1 in constant-time mode with the same seeds and domain 0's
+       share at 0. Each of 32 unique writes must complete without a hold and
+       count as an early release in chunk_held, ct_early and DOM_CT_EARLY,
+       adding nothing to held_cycles. With the share back at 16, the next 8
+       writes must still be open 40,000 cycles later and are released by a
+       zero duplicate seed, with no early release.
    * - token_buckets
      - Namespace 3 throttled by its byte bucket (2,048 bytes per 256 cycles)
        and namespace 4 by its command bucket (one per 256 cycles), both
@@ -278,7 +304,8 @@ Tests
        chunks, duplicates and overwrites that free blocks, reads and invalid
        commands, media errors (against the flash model's record), verify
        mismatches from corrupted reads, and writes past the last free block.
-       Nothing is held without constant-time mode, and msix_sent must equal
+       Nothing is held or released early without constant-time mode (so
+       chunk_held, held_cycles and ct_early stay), and msix_sent must equal
        the requests the host took. Last, cmd_done is preloaded just below
        2^32 and chunk_zero just below 2^48, and two more zero writes must
        carry the first into its high half and wrap the second.

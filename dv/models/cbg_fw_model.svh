@@ -7,6 +7,7 @@ class cbg_fw_model;
   localparam int unsigned MboxCplFull = 15;
   localparam int unsigned CstsCfs = 1;
   localparam logic [7:0] AdminAsyncEvent = 8'h0c;
+  localparam int unsigned CtShareReset = cbg_pkg::CbgCfgFull.NumTags / 16;
 
   cbg_axil_master mgmt;
   virtual cbg_axil_if vif;
@@ -28,6 +29,9 @@ class cbg_fw_model;
   int unsigned cfs_seen;
   int unsigned cfs_missing;
   longint unsigned first_event_cycle[int unsigned];
+
+  // Shares written since the last reset, by domain; the others read CtShareReset
+  int unsigned ct_share[int unsigned];
 
   // Asynchronous Event Requests are held without a completion
   int unsigned held_slots[$];
@@ -116,6 +120,50 @@ class cbg_fw_model;
       write(cbg_regs_pkg::CsrMidstate + cbg_regs_pkg::MidstateStride * domain + 4 * word,
             setup.midstate[255-32*word-:32]);
     end
+  endtask
+
+  // Lowered shares are written first, so that the sum never passes NumTags
+  task write_ct_shares(int unsigned shares[int unsigned]);
+    foreach (shares[domain]) begin
+      if (shares[domain] < ct_share_of(domain)) write_ct_share(domain, shares[domain]);
+    end
+    foreach (shares[domain]) begin
+      if (shares[domain] >= ct_share_of(domain)) write_ct_share(domain, shares[domain]);
+    end
+  endtask
+
+  task write_ct_share(int unsigned domain, int unsigned share);
+    write(dom_addr(domain, cbg_regs_pkg::DomCtShare), {23'd0, 9'(share)});
+    ct_share[domain] = share;
+  endtask
+
+  function int unsigned ct_share_of(int unsigned domain);
+    return ct_share.exists(domain) ? ct_share[domain] : CtShareReset;
+  endfunction
+
+  task read_ct_share(int unsigned domain, output int unsigned share);
+    logic [31:0] value;
+    read(dom_addr(domain, cbg_regs_pkg::DomCtShare), value);
+    share = value[8:0];
+  endtask
+
+  task read_ct_early(int unsigned domain, output int unsigned count);
+    logic [31:0] value;
+    read(dom_addr(domain, cbg_regs_pkg::DomCtEarly), value);
+    count = value[15:0];
+  endtask
+
+  task write_ct_early(int unsigned domain, int unsigned count);
+    write(dom_addr(domain, cbg_regs_pkg::DomCtEarly), {16'd0, 16'(count)});
+  endtask
+
+  // Low word first, which latches the high half
+  task read_stat(int unsigned index, output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+    read(cbg_regs_pkg::CsrStat + 16'(cbg_regs_pkg::StatStride * index), low);
+    read(cbg_regs_pkg::CsrStat + 16'(cbg_regs_pkg::StatStride * index) + 4, high);
+    value = {high[15:0], low};
   endtask
 
   task load_ring(longint unsigned head, longint unsigned tail);
@@ -375,6 +423,10 @@ class cbg_fw_model;
   endtask
 
   // Register field layouts
+  function logic [15:0] dom_addr(int unsigned domain, logic [15:0] offset);
+    return cbg_regs_pkg::CsrDom + 16'(cbg_regs_pkg::DomStride * domain) + offset;
+  endfunction
+
   function logic [31:0] glb_ctrl(bit enable, bit stop);
     return {
       20'd0, 4'(cfg.mdts_log2), 1'b0, 3'(cfg.arb_burst_log2), 1'b0, cfg.arb_weighted, stop, enable

@@ -4,7 +4,7 @@
   localparam real ConstantTimeTolerance = 0.02;
 
   // Statistics counters in the order of the register header
-  localparam int unsigned StatCount = 14;
+  localparam int unsigned StatCount = 15;
   localparam int unsigned StatChunkHeld = 0;
   localparam int unsigned StatMsixSent = 1;
   localparam int unsigned StatBlockFreed = 2;
@@ -19,6 +19,7 @@
   localparam int unsigned StatCmdError = 11;
   localparam int unsigned StatCmdDone = 12;
   localparam int unsigned StatHeldCycles = 13;
+  localparam int unsigned StatCtEarly = 14;
 
   bit qos_stop;
   content_t held_pool[$];
@@ -817,7 +818,8 @@
         "chunk_unique",
         "cmd_error",
         "cmd_done",
-        "held_cycles"
+        "held_cycles",
+        "ct_early"
     };
     for (int i = 0; i < StatCount; i++) begin
       longint signed grew = longint'(end_stats[i] - start_stats[i]);
@@ -831,11 +833,12 @@
     end
   endfunction
 
-  // Without constant-time mode nothing is held
+  // Without constant-time mode nothing is held or released early
   function void no_stats(output longint signed values[StatCount]);
     foreach (values[i]) values[i] = -1;
     values[StatChunkHeld]  = 0;
     values[StatHeldCycles] = 0;
+    values[StatCtEarly]    = 0;
   endfunction
 
   // Every counter against the traffic that the test sent and the faults the
