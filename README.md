@@ -7,6 +7,10 @@ Every 4 KiB chunk of written data is fingerprinted with salted SHA-256 and
 looked up in a fingerprint index in card DRAM, which decides whether the chunk
 is written to a new flash block or references a block already stored.
 
+This is release 1.0. Its RTL and tests are those of revision 8ab33d0, on
+which the results below were measured, and later commits change only
+documents and the list of known failures.
+
 ```
  BAR0 AXI-Lite ---+        +--- management AXI-Lite, mailbox irq
                   v        v
@@ -71,7 +75,9 @@ is written to a new flash block or references a block already stored.
 - Constant-time completion: per domain, running means of the digest-to-commit
   span of unique chunks, duplicates and duplicates that waited for another
   write of the same content, and a hold by the difference from the slowest
-  mean, seeded by firmware.
+  mean, seeded by firmware. Each domain holds at most its share of the hold
+  store, and beyond it releases its own oldest result early and counts it,
+  so one domain's holds never delay another's completions.
 - Flash back-end commands with credits and weights per domain, verify reads
   with byte compare, and two retries of media errors.
 - Phase-tagged completions, CQ-full back-pressure per CQ, coalescing by count
@@ -81,6 +87,9 @@ is written to a new flash block or references a block already stored.
   them: a DRAM error ends the task that needed the data with Internal Error
   and changes no count on its basis, and the controller reports fatal status.
 - Token buckets per namespace, statistics counters and events for firmware.
+- AXI masters that never make a VALID wait for its READY: on the DRAM and
+  host ports a write's data may be taken before its address, so the slaves may
+  hold AWREADY until they see write data.
 
 ## Build and test
 
@@ -95,7 +104,8 @@ Every target runs even when an earlier one fails, and the run ends with a
 table of the seconds each target took.
 
 `make lint` runs Verilator (`-Wall`) and slang on the full and the layout
-configuration. `make test` builds every unit testbench and the top-level
+configuration, and checks that the gate-level test's copy of the top's ports
+matches `cbg_top`. `make test` builds every unit testbench and the top-level
 testbench and runs every test on fixed seeds in Verilator and in the
 simulator. The top-level tests start the design from a random initial state
 in both. The Verilator testbenches are built with line and branch counters,
@@ -140,36 +150,48 @@ target that produced it. Requirements' targets are shown as given there.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | 23.27 bytes per cycle (simulator) | `make test`, top `perf_unique_writes` |
-| Four saturating namespaces weighted 8:4:2:1, share over 100,000 cycles | each within 5% of its share | worst 0.5% off in one domain, 1.3% in four domains (simulator) | `make test`, top `perf_fairness`, `perf_fairness_domains` |
-| 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | 599 to 692 cycles, +15.5% (simulator) | `make test`, top `perf_read_isolation` |
-| Constant-time mode, duplicate against unique mean latency | under 2% apart | 5,678 and 5,684 cycles, 0.10% apart (simulator) | `make test`, top `perf_constant_time` |
-| Constant-time mode in verify mode, where duplicates are the slower class and unique chunks are held | under 2% apart | 7,277 and 7,291 cycles, 0.18% apart (simulator) | `make test`, top `perf_constant_time_verify` |
-| Constant-time mode, commands of 2 to 8 chunks | under 2% apart | 5,539 and 5,493 cycles, 0.83% apart (simulator) | `make test`, top `perf_constant_time_multi` |
-| Constant-time mode, a guessed write of content another tenant holds against one it does not | under 2% apart | 5,228 and 5,319 cycles, 1.71% apart (simulator) | `make test`, top `ct_waited_guess` |
+| Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | 23.27 bytes per cycle (both simulators) | `make test`, top `perf_unique_writes` |
+| Four saturating namespaces weighted 8:4:2:1, share over 100,000 cycles | each within 5% of its share | worst 0.5% off in one domain (simulator; 0.4% in Verilator), 1.3% in four domains (both) | `make test`, top `perf_fairness`, `perf_fairness_domains` |
+| 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | 599 to 692 cycles, +15.5% (simulator); 648 to 671 cycles, +3.5% (Verilator) | `make test`, top `perf_read_isolation` |
+| Constant-time mode, duplicate against unique mean latency | under 2% apart | 5,698 and 5,692 cycles, 0.12% apart (simulator); 5,672 and 5,714, 0.73% (Verilator) | `make test`, top `perf_constant_time` |
+| Constant-time mode in verify mode, where duplicates are the slower class and unique chunks are held | under 2% apart | 7,289 and 7,308 cycles, 0.26% apart (simulator); 7,279 and 7,310 cycles, 0.43% apart (Verilator) | `make test`, top `perf_constant_time_verify` |
+| Constant-time mode, commands of 2 to 8 chunks | under 2% apart | 5,494 and 5,482 cycles, 0.21% apart (simulator); 5,571 and 5,510 cycles, 1.09% apart (Verilator) | `make test`, top `perf_constant_time_multi` |
+| Constant-time mode, a guessed write of content another tenant holds against one it does not | under 2% apart | 5,230 and 5,247 cycles, 0.33% apart (simulator); 1.59% (Verilator) | `make test`, top `ct_waited_guess` |
+| Another domain's completion latency while a constant-time domain with far-apart means floods unique writes | mean and 99th percentile at most 5% above the run with the mode off | mean 4,063 against 4,083 cycles, 99th percentile 8,383 against 8,402 (simulator); 4,080 against 4,131 and 8,416 against 8,433 (Verilator); 3,392 (simulator) and 3,416 (Verilator) early releases counted | `make test`, top `ct_isolation` |
 | SHA farm, 24 engines busy | | 4,225 cycles per chunk per engine, 23.27 bytes per cycle | `make test`, `sha_farm` `back_to_back` |
 | Host read stream into chunk buffers | | 63.1 bytes per cycle | `make test`, `prp_dma` `throughput` |
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
-| Line and branch coverage of the RTL | 90% | 99.6% of lines, 99.1% of branches, all 8 test-plan cover points hit, from the 314 Verilator runs of `make test` | `make coverage` |
-| Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | 1.46 million cells, 321,000 flops, 405 macros, 727,400 square micrometres; the layout estimate meets 3.0 ns by 59 ps | `make synth-full` |
-| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +5 ps at BC, `meta_cache`) at both corners, and is proved equal to its RTL; see `syn/README.rst` | `make pnr` |
-| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 989,579 cells, every control output known after reset | `make pnr` |
-| Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the pipeline model is unchanged and its runs were not repeated | `make model` |
-| Formal proofs | | 8 of 8 pass in 29 s on 8 jobs: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
-| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38), in 50 s on 8 jobs; 8 rows left the table (6 refused by lint, 2 lines gone) and 8 were drawn in their place | `make mutants` |
-| CI run (`.ci/run`) on this machine, 8 cores | 30 minutes | 36 minutes with a `make pnr` call running beside it (load 5 to 37): lint 47 s, test 1,976 s (628 runs pass, no known failures), elab 6 s, coverage 10 s, formal 37 s, mutants 49 s | `.ci/run` |
+| Line and branch coverage of the RTL | 90% | 99.7% of lines, 99.2% of branches, all 8 test-plan cover points hit, from the 342 passing Verilator runs of the CI run | `make coverage` |
+| Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | 1.44 million cells, 321,211 flops, 405 macros, 726,929 square micrometres; the layout estimate meets 3.0 ns by 49 ps | `make synth-full` |
+| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; see `syn/README.rst` | `make pnr` |
+| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells, every control output known after reset | `make pnr` |
+| Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the models were not run again for this release, whose changes lie outside the protocol | `make model` |
+| Formal proofs | | 8 of 8 pass in 61 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
+| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38), in 117 s on two cores; the proof of M11 was run again on the changed cache issue module and passes | `make mutants` |
+| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 73 minutes pinned to two cores with taskset, with a layout call on the other six (lint 25 s, test 4,181 s, elab 4 s, coverage 7 s, formal 61 s, mutants 117 s); that run failed only on `token_buckets`, listed since; not measured on eight cores for this release | `.ci/run` |
 
-The performance figures come from simulator runs of this revision with the
-seeds of `dv/top/tests.txt`; `make test` runs the same tests in Verilator too
-and fails if a target is missed in either.
+The performance figures come from the CI run of the release revision
+(8ab33d0), in both simulators with the seeds of `dv/top/tests.txt`, and
+`make test` fails if a target is missed in either. Synthesis and layout ran
+on revision 3ba62a2, whose RTL, constraints and layout scripts are those of
+the release.
 
 ## Known issues
 
 Each line gives the issue and its reason or state.
 
 Features not built, failing tests and open checks:
+- The top-level test `token_buckets` fails its own bound and is on the
+  known-failures list. A reader's 99th-percentile latency beside two
+  token-throttled read floods grows 28.0% (simulator) and 29.8% (Verilator),
+  against the 25% that the test borrows from the read-isolation target. The
+  same test on the revision before this release gave 15.3% on its seed but
+  37.2% and 36.9% on seeds 2 and 4, so the bound never held in general, and
+  why throttled floods delay another namespace's reads this much is not yet
+  known. The requirements' read-isolation target itself is met
+  (`perf_read_isolation`).
 - The gate-level test runs on the layout top only, because the full
-  netlist (1.46 million cells) is too slow to simulate.
+  netlist (1.44 million cells) is too slow to simulate.
 - Two mutants are waived as equivalent (M11 and M38). Their eqy proofs take
   20 to 35 minutes each, so CI does not rerun them; they were run on the
   current text of both modules.
@@ -189,6 +211,19 @@ Features not built, failing tests and open checks:
   the means take about 64 chunks per class to follow, and the 2% target can
   be missed until then.
 - The testbenches are not linted with slang (the RTL is).
+- The constant-time unit test `ct_random` never reaches a domain's share, so
+  early releases are tested only by the directed tests (`ct_share`,
+  `ct_share_zero` and `ct_share_over` in `cq_post`, `ct_isolation` and
+  `ct_share_zero` at the top level).
+- The top-level test `ct_isolation` runs 450 to 520 seconds in Verilator,
+  which leaves less than a factor of two to the 900-second time limit of a
+  test on a loaded machine.
+- The top-level assertion that write data follows an address offered at a
+  master port within 256 cycles uses an estimated bound, sized for data
+  writes that first read the chunk buffer, not a measured one.
+- The DRAM and host models' mode that takes an address only with write data
+  accepts a beat of an earlier burst as that data, which is legal but looser
+  than a slave that waits for the address's own first beat.
 
 Design limits:
 - After a DRAM error the block table, free ring and index are rebuilt by
@@ -197,9 +232,13 @@ Design limits:
 - Overwrites report their result after the decrement of the old block and
   any free steps, one to four metadata round trips later than the L2P update,
   so that a DRAM error in those steps still fails the command.
-- The constant-time hold store has as many entries as task tags, and a held
-  result does not keep its tag. Should more results be held than there are
-  tags, the store fills and results that need no hold wait too. One list
+- A constant-time domain keeps its holds only up to its share of the hold
+  store (16 of 256 entries after reset). Beyond it the domain's oldest held
+  results leave early and are counted (`ct_early`), so a domain that keeps
+  more results waiting than its share loses part of its timing protection.
+  The shares of all domains must add up to at most the store, which firmware
+  must ensure. With oversubscribed shares one domain can weaken another's
+  holds, although completions still never wait for store space. One list
   (domain and class) releases at most one result every three cycles, and
   the means are not readable by firmware.
 - A CQ's vector may be changed only while the CQ is disabled; otherwise its
@@ -242,15 +281,19 @@ Design limits:
   engine streams one task at a time (60.2 bytes per cycle).
 - `cbg_index.sv` holds about 640 lines of logic and `cbg_prp_split.sv` about
   600, at the split limit.
-- The CI run took 36 minutes with a layout call beside it, past the
-  30-minute aim, and 40 minutes in an earlier run on a loaded machine.
-  `make test` is nearly all of it: the coverage counters roughly double the
-  C++ compile time of the top-level testbench and add 14% to 25% to each
-  Verilator run, and every test runs in both simulators.
+- The back end must take a write command before it sees that write's data,
+  because the block offers a write's first beat only after its command was
+  taken.
+- CI misses its two-core time target: pinned to two cores the run took 73
+  minutes against 60, nearly all of it in `make test`. Every test runs in
+  both simulators, the top-level runs take about 3,500 CPU seconds and the
+  Verilator builds about 3,000, and the `sq_fetch` and `index` testbenches
+  each compile one very large initial block on a single core. The run on
+  eight cores was not measured for this release.
 - In layout the port clock has one latency for both corners, so hold repair
   pads output paths by the gap between the fast and slow trees: 21,087 of the
   56,877 cells of `chunk_buf` are hold buffers. Hold at the fast corner is
-  met with 5 to 7 ps to spare in `meta_cache`, `cq_post`, `prp_dma` and
+  met with 3 to 7 ps to spare in `qos`, `meta_cache`, `prp_dma` and
   `sq_fetch`.
 - The layout moves the register files of `cq_post`, `prp_dma` and `sq_fetch`
   off the M3 and M5 tracks with a script written for the pin geometry of
