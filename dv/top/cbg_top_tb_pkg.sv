@@ -5,6 +5,7 @@ package cbg_top_tb_pkg;
 
   `include "cbg_tb_util.svh"
   `include "cbg_tb_config.svh"
+  `include "cbg_axi_checks.svh"
   `include "cbg_host_mem.svh"
   `include "cbg_host_axi.svh"
   `include "cbg_axil_master.svh"

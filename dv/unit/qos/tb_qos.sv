@@ -482,6 +482,18 @@ module tb_qos;
   // Register test
   // ---------------------------------------------------------------------------
 
+  // Enable one pending event alone: the interrupt rises, and falls once the
+  // event is cleared
+  task automatic event_interrupt(int unsigned index, string name, inout logic [31:0] expect_events);
+    mgmt_write(CsrEventEnable, 32'(1 << index));
+    repeat (2) @(posedge clk);
+    if (mgmt_irq !== 1'b1) fail($sformatf("no interrupt for %s", name));
+    mgmt_write(CsrEvents, 32'(1 << index));
+    expect_events &= ~32'(1 << index);
+    repeat (2) @(posedge clk);
+    if (mgmt_irq !== 1'b0) fail($sformatf("interrupt after %s was cleared", name));
+  endtask
+
   task automatic run_regs();
     logic [31:0] data;
     int addrs[$];
@@ -582,21 +594,8 @@ module tb_qos;
     mgmt_read(CsrEvents, data);
     if (data !== expect_events) fail($sformatf("EVENTS %h, expected %h", data, expect_events));
     if (mgmt_irq !== 1'b0) fail("interrupt with every event masked");
-    mgmt_write(CsrEventEnable, 32'(1 << EvtCtEarly));
-    repeat (2) @(posedge clk);
-    if (mgmt_irq !== 1'b1) fail("no interrupt for ct_early");
-    mgmt_write(CsrEvents, 32'(1 << EvtCtEarly));
-    expect_events &= ~32'(1 << EvtCtEarly);
-    repeat (2) @(posedge clk);
-    if (mgmt_irq !== 1'b0) fail("interrupt after ct_early was cleared");
-
-    mgmt_write(CsrEventEnable, 32'(1 << EvtTableFull));
-    repeat (2) @(posedge clk);
-    if (mgmt_irq !== 1'b1) fail("no interrupt for an enabled event");
-    mgmt_write(CsrEvents, 32'(1 << EvtTableFull));
-    expect_events &= ~32'(1 << EvtTableFull);
-    repeat (2) @(posedge clk);
-    if (mgmt_irq !== 1'b0) fail("interrupt after its event was cleared");
+    event_interrupt(EvtCtEarly, "ct_early", expect_events);
+    event_interrupt(EvtTableFull, "table full", expect_events);
     mgmt_read(CsrEvents, data);
     if (data !== expect_events)
       fail($sformatf("EVENTS %h after clear, expected %h", data, expect_events));
