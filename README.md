@@ -183,13 +183,15 @@ Each line gives the issue and its reason or state.
 Features not built, failing tests and open checks:
 - The top-level test `token_buckets` fails its own bound and is on the
   known-failures list. A reader's 99th-percentile latency beside two
-  token-throttled read floods grows 28.0% (simulator) and 29.8% (Verilator),
-  against the 25% that the test borrows from the read-isolation target. The
-  same test on the revision before this release gave 15.3% on its seed but
-  37.2% and 36.9% on seeds 2 and 4, so the bound never held in general, and
-  why throttled floods delay another namespace's reads this much is not yet
-  known. The requirements' read-isolation target itself is met
-  (`perf_read_isolation`).
+  token-throttled read floods grows 24.9% to 36.9% (simulator) and 23.6% to
+  31.7% (Verilator) over seeds 1 to 6, against the 25% that the test borrows
+  from the read-isolation target. The growth is queueing at the host write
+  engine, which every namespace shares: the floods read unwritten chunks, so
+  their zeros and the reader's data are written one task at a time in queue
+  order, and a bucket refill releases flood commands in bunches. The
+  specification does not divide the host write path between namespaces, and
+  the requirements' read-isolation target itself is met
+  (`perf_read_isolation`). The measurements are in `dv/top/failures.md`.
 - The gate-level test runs on the layout top only, because the full
   netlist (1.44 million cells) is too slow to simulate.
 - Two mutants are waived as equivalent (M11 and M38). Their eqy proofs take
