@@ -30,11 +30,13 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique 
 # Verilator's -Os on the top level, for top-level tests that run about 6%
 # longer. Every test of the unit testbenches listed, and ten of the top
 # level's, wrote the same coverage data at both levels. Index stays at -Os
-# because -O1 is slower still on its 200,000-line initial block. Move a
-# testbench only after comparing the coverage data of its tests, because the
-# stimulus can depend on the level (index drew other stimulus from the same
-# seed at -O0).
-VERILATOR_O1_TESTBENCHES ?= top backend common map_ref models qos regs sha_farm
+# because -O1 is slower still on its 200,000-line initial block. Inflight and
+# prp_dma stay because their builds took as long or longer at -O1, for the
+# same coverage data. Move a testbench only after comparing the coverage data
+# of its tests, because the stimulus can depend on the level (index drew
+# other stimulus from the same seed at -O0).
+VERILATOR_O1_TESTBENCHES ?= top backend common cq_post formal_sva map_ref meta_cache models qos regs \
+	sha_farm
 verilator_opt = -MAKEFLAGS "OPT_FAST=$(if $(filter $(1),$(VERILATOR_O1_TESTBENCHES)),-O1,-Os)"
 # Verilator's runtime library is the same in every testbench build, so a
 # compiler cache in the build folder compiles it once. The precompiled headers
@@ -110,13 +112,14 @@ top_build_jobs = $(if $(filter top,$(word 2,$(subst /, ,$(1)))),$(VERILATOR_TOP_
 $(BUILD)/test/%/build.stamp:
 	@set -u; sim=$(word 1,$(subst /, ,$*)); tb=$(word 2,$(subst /, ,$*)); \
 	dir=$(call tb_dir,$(word 2,$(subst /, ,$*))); out=$(@D); mkdir -p $$out; \
-	status=ok; \
+	status=ok; start=$$SECONDS; \
 	for need in files.f tests.txt; do [ -f $$dir/$$need ] || status=failed; done; \
 	if [ $$status = ok ] && [ $$sim = verilator ]; then \
 	  $(call top_build_env,$*) $(verilator_cache) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS) \
 	    $(call verilator_opt,$(word 2,$(subst /, ,$*))) \
 	    -f $$dir/files.f --top-module tb_$$tb -j $(call top_build_jobs,$*) \
 	    -Mdir $$out/obj -o tb_$$tb > $$out/build.log 2>&1 || status=failed; \
+	  echo "build $$sim $$tb $$status seconds=$$((SECONDS - start))"; \
 	fi; \
 	echo $$status > $@
 
@@ -126,7 +129,7 @@ $(BUILD)/test/%.result: $$(dir $$@)build.stamp
 	dir=$(call tb_dir,$(word 2,$(subst /, ,$*))); out=$(@D); \
 	read -r test seed args <<< "$$(awk -v n=$$line 'NF && $$1 !~ /^#/ { k++; if (k == n) print }' $$dir/tests.txt)"; \
 	test=$${test:-missing}; seed=$${seed:-0}; args=$${args:-}; \
-	log=$$out/$$test.$$seed.log; data=$$out/$$test.$$seed.dat; rm -f $$data; \
+	log=$$out/$$test.$$seed.log; data=$$out/$$test.$$seed.dat; rm -f $$data; start=$$SECONDS; \
 	if [ "$$(cat $<)" != ok ]; then \
 	  echo "build failed, see $$out/build.log" > $$log; rc=1; \
 	elif [ $$sim = verilator ]; then \
@@ -144,8 +147,9 @@ $(BUILD)/test/%.result: $$(dir $$@)build.stamp
 	  '$$1 == tb && $$2 == test && ($$3 == sim || $$3 == "any") { print "yes"; exit }' \
 	  $(wildcard $(KNOWN_FAILURES)) /dev/null); \
 	if [ -n "$$known" ]; then status=$$([ $$status = PASS ] && echo FIXED || echo KNOWN); fi; \
-	echo "$$status $$sim $$tb $$test $$seed rc=$$rc" > $@; \
-	echo "$$status $$sim $$tb $$test $$seed"
+	seconds=$$((SECONDS - start)); \
+	echo "$$status $$sim $$tb $$test $$seed rc=$$rc seconds=$$seconds" > $@; \
+	echo "$$status $$sim $$tb $$test $$seed $${seconds}s"
 
 # One testbench in one simulator, for work on a unit
 define suite_rule
@@ -157,6 +161,9 @@ test:
 	@rm -rf $(BUILD)/test
 	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(TEST_JOBS)) $(TEST_RESULTS) || true
 	@cat $(TEST_RESULTS) 2>/dev/null > $(BUILD)/test/results.txt || true
+	@echo "longest runs, in seconds:"
+	@awk '{ for (i = 6; i <= NF; i++) if ($$i ~ /^seconds=/) print substr($$i, 9), $$2, $$3, $$4, $$5 }' \
+	  $(BUILD)/test/results.txt | sort -rn | awk 'NR <= 15'
 	@awk '$$1 == "FAIL" { print "failed: " $$0 } \
 	  $$1 == "KNOWN" { print "known failure: " $$0 } \
 	  $$1 == "FIXED" { print "known failure now passes: " $$0 }' $(BUILD)/test/results.txt

@@ -180,97 +180,104 @@ module tb_index;
     return fails;
   endfunction
 
-  function automatic void model_apply(input idx_req_t request);
-    expect_t    answer;
-    index_loc_t loc;
-    entry_t     entry;
-    bit         bucket_read_fails;
-    bucket_read_fails = (request.loc.kind == LocBucket) &&
-        u_mem.line_fails(loc_addr(request.loc), 1'b0);
-    answer.op = request.op;
-    answer.result = IdxMiss;
-    answer.domain = request.domain;
-    answer.digest = request.digest;
-    answer.block = request.block;
-    answer.loc = request.loc;
-    case (request.op)
-      IdxLookup: begin
-        loc = find_key(request.domain, request.digest);
-        if (key_read_fails(request.digest)) begin
-          answer.result = IdxError;
-        end else if (loc.kind != LocNone) begin
-          answer.result = IdxHit;
-          answer.block = read_slot(loc).block;
-          answer.loc = loc;
-        end
-      end
-      IdxUpsert: begin
-        entry = '{
-            valid: 1'b1,
-            domain: request.domain,
-            block: request.block,
-            digest: request.digest
-        };
-        loc = find_key(request.domain, request.digest);
-        if (loc.kind == LocNone) begin
-          int bucket0 = bucket_of(request.digest, 1'b0);
-          int bucket1 = bucket_of(request.digest, 1'b1);
-          int chosen = (bucket_load(bucket1) < bucket_load(bucket0)) ? bucket1 : bucket0;
-          for (int slot = 3; slot >= 0; slot--) begin
-            index_loc_t candidate = '{kind: LocBucket, bucket: 30'(chosen), slot: 6'(slot)};
-            if (!read_slot(candidate).valid) loc = candidate;
+  // The model update is a class method because Verilator copies a module
+  // function into every caller. Inlined into each call of send, with the
+  // searches it makes, it took the test sequences' C++ minutes to compile.
+  class model_updater;
+    function void apply(input idx_req_t request);
+      expect_t    answer;
+      index_loc_t loc;
+      entry_t     entry;
+      bit         bucket_read_fails;
+      bucket_read_fails = (request.loc.kind == LocBucket) &&
+          u_mem.line_fails(loc_addr(request.loc), 1'b0);
+      answer.op = request.op;
+      answer.result = IdxMiss;
+      answer.domain = request.domain;
+      answer.digest = request.digest;
+      answer.block = request.block;
+      answer.loc = request.loc;
+      case (request.op)
+        IdxLookup: begin
+          loc = find_key(request.domain, request.digest);
+          if (key_read_fails(request.digest)) begin
+            answer.result = IdxError;
+          end else if (loc.kind != LocNone) begin
+            answer.result = IdxHit;
+            answer.block = read_slot(loc).block;
+            answer.loc = loc;
           end
+        end
+        IdxUpsert: begin
+          entry = '{
+              valid: 1'b1,
+              domain: request.domain,
+              block: request.block,
+              digest: request.digest
+          };
+          loc = find_key(request.domain, request.digest);
           if (loc.kind == LocNone) begin
-            for (int slot = overflow_slots - 1; slot >= 0; slot--) begin
-              if (!model_overflow[slot].valid)
-                loc = '{kind: LocOverflow, bucket: '0, slot: 6'(slot)};
+            int bucket0 = bucket_of(request.digest, 1'b0);
+            int bucket1 = bucket_of(request.digest, 1'b1);
+            int chosen = (bucket_load(bucket1) < bucket_load(bucket0)) ? bucket1 : bucket0;
+            for (int slot = 3; slot >= 0; slot--) begin
+              index_loc_t candidate = '{kind: LocBucket, bucket: 30'(chosen), slot: 6'(slot)};
+              if (!read_slot(candidate).valid) loc = candidate;
+            end
+            if (loc.kind == LocNone) begin
+              for (int slot = overflow_slots - 1; slot >= 0; slot--) begin
+                if (!model_overflow[slot].valid)
+                  loc = '{kind: LocOverflow, bucket: '0, slot: 6'(slot)};
+              end
             end
           end
+          if (key_read_fails(
+                  request.digest
+              ) || (loc.kind != LocNone && u_mem.line_fails(
+                  loc_addr(loc), 1'b1
+              ))) begin
+            answer.result = IdxError;
+          end else if (loc.kind == LocNone) begin
+            answer.result = IdxNotIndexed;
+            not_indexed++;
+          end else begin
+            answer.result = IdxDone;
+            if (loc.kind == LocOverflow && !read_slot(loc).valid) overflow_inserts++;
+            write_slot(loc, entry);
+          end
+          answer.loc = loc;
         end
-        if (key_read_fails(
-                request.digest
-            ) || (loc.kind != LocNone && u_mem.line_fails(
-                loc_addr(loc), 1'b1
-            ))) begin
-          answer.result = IdxError;
-        end else if (loc.kind == LocNone) begin
-          answer.result = IdxNotIndexed;
-          not_indexed++;
-        end else begin
-          answer.result = IdxDone;
-          if (loc.kind == LocOverflow && !read_slot(loc).valid) overflow_inserts++;
-          write_slot(loc, entry);
+        IdxReadLoc: begin
+          entry = read_slot(request.loc);
+          if (bucket_read_fails) begin
+            answer.result = IdxError;
+          end else if (entry.valid) begin
+            answer.result = IdxDone;
+            answer.domain = entry.domain;
+            answer.digest = entry.digest;
+            answer.block  = entry.block;
+          end
         end
-        answer.loc = loc;
-      end
-      IdxReadLoc: begin
-        entry = read_slot(request.loc);
-        if (bucket_read_fails) begin
-          answer.result = IdxError;
-        end else if (entry.valid) begin
-          answer.result = IdxDone;
-          answer.domain = entry.domain;
-          answer.digest = entry.digest;
-          answer.block  = entry.block;
+        default: begin
+          entry = read_slot(request.loc);
+          if (bucket_read_fails) begin
+            answer.result = IdxError;
+          end else if (entry.valid && entry.block == request.block && u_mem.line_fails(
+                  loc_addr(request.loc), 1'b1
+              )) begin
+            answer.result = IdxError;
+          end else if (entry.valid && entry.block == request.block) begin
+            answer.result = IdxDone;
+            entry.valid   = 1'b0;
+            write_slot(request.loc, entry);
+          end
         end
-      end
-      default: begin
-        entry = read_slot(request.loc);
-        if (bucket_read_fails) begin
-          answer.result = IdxError;
-        end else if (entry.valid && entry.block == request.block && u_mem.line_fails(
-                loc_addr(request.loc), 1'b1
-            )) begin
-          answer.result = IdxError;
-        end else if (entry.valid && entry.block == request.block) begin
-          answer.result = IdxDone;
-          entry.valid   = 1'b0;
-          write_slot(request.loc, entry);
-        end
-      end
-    endcase
-    expected[request.tag] = answer;
-  endfunction
+      endcase
+      expected[request.tag] = answer;
+    endfunction
+  endclass
+
+  model_updater updater = new();
 
   // ---------------------------------------------------------------------------
   // Response check
@@ -343,7 +350,7 @@ module tb_index;
       #1;
     end
     @(posedge clk);
-    model_apply(request);
+    updater.apply(request);
     in_flight[tag] = 1'b1;
     accept_cycle[tag] = cycle;
     outstanding++;
