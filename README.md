@@ -168,7 +168,7 @@ target that produced it. Requirements' targets are shown as given there.
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the models were not run again for this release, whose changes lie outside the protocol | `make model` |
 | Formal proofs | | 8 of 8 pass in 61 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
 | Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38), in 117 s on two cores; the proof of M11 was run again on the changed cache issue module and passes | `make mutants` |
-| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 73 minutes pinned to two cores with taskset, with a layout call on the other six (lint 25 s, test 4,181 s, elab 4 s, coverage 7 s, formal 61 s, mutants 117 s); that run failed only on `token_buckets`, listed since; not measured on eight cores for this release | `.ci/run` |
+| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 70 minutes pinned to two cores with taskset on a clean clone, the other six cores busy with other work (lint 19 s, test 3,981 s, elab 3 s, coverage 7 s, formal 63 s, mutants 124 s, all passed); the CI run that landed the release revision took 1,505 s | `.ci/run` |
 
 The performance figures come from the CI run of the release revision
 (8ab33d0), in both simulators with the seeds of `dv/top/tests.txt`, and
@@ -286,12 +286,13 @@ Design limits:
 - The back end must take a write command before it sees that write's data,
   because the block offers a write's first beat only after its command was
   taken.
-- CI misses its two-core time target: pinned to two cores the run took 73
-  minutes against 60, nearly all of it in `make test`. Every test runs in
-  both simulators, the top-level runs take about 3,500 CPU seconds and the
-  Verilator builds about 3,000, and the `sq_fetch` and `index` testbenches
-  each compile one very large initial block on a single core. The run on
-  eight cores was not measured for this release.
+- CI misses its two-core time target: pinned to two cores the run took 70
+  minutes against 60, nearly all of it in `make test`, after two attempts at
+  shortening it (faster compiles of eleven testbenches, a compiler cache, one
+  lint and elaboration per core). Every test runs in both simulators, the
+  top-level runs take about 3,500 CPU seconds and the Verilator builds about
+  2,600, the simulator elaborates the top level again for every test line,
+  and `ct_isolation` alone runs 531 s in Verilator.
 - In layout the port clock has one latency for both corners, so hold repair
   pads output paths by the gap between the fast and slow trees: 21,087 of the
   56,877 cells of `chunk_buf` are hold buffers. Hold at the fast corner is
