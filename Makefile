@@ -30,7 +30,8 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique 
 # Verilator's -Os on the top level, for top-level tests that run about 6%
 # longer. Every test of the unit testbenches listed, and ten of the top
 # level's, wrote the same coverage data at both levels. Index stays at -Os
-# because -O1 is slower still on its 200,000-line initial block. Inflight and
+# because -O1 was slower on its old 200,000-line initial block; since its
+# model update moved into a class it has not been measured at -O1. Inflight and
 # prp_dma stay because their builds took as long or longer at -O1, for the
 # same coverage data. Move a testbench only after comparing the coverage data
 # of its tests, because the stimulus can depend on the level (index drew

@@ -290,8 +290,9 @@ Design limits:
   minutes against 60, nearly all of it in `make test`, after two attempts at
   shortening it (faster compiles of eleven testbenches, a compiler cache, one
   lint and elaboration per core). Every test runs in both simulators, the
-  top-level runs take about 3,500 CPU seconds and the Verilator builds about
-  2,600, the simulator elaborates the top level again for every test line,
+  top-level runs take about 3,500 CPU seconds, the fifteen Verilator builds
+  took 1,924 s of wall time in that run (two at a time, `sq_fetch` alone
+  538 s), the simulator elaborates the top level again for every test line,
   and `ct_isolation` alone runs 531 s in Verilator.
 - In layout the port clock has one latency for both corners, so hold repair
   pads output paths by the gap between the fast and slow trees: 21,087 of the
