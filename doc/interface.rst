@@ -451,7 +451,8 @@ statuses the command reports is free.
      - An opcode other than the five above.
    * - Invalid Field in Command
      - 0/02h
-     - SGL requested (PSDT not 0), a fused command, or a transfer over MDTS.
+     - PSDT 11b, or PSDT other than 00b in a block built without SGLs, a
+       fused command, or a Read or Write over MDTS.
    * - Data Transfer Error
      - 0/04h
      - A host AXI error response on the command's data or PRP list.
@@ -482,9 +483,211 @@ statuses the command reports is free.
      - 2/81h
      - A flash read failed three times.
 
-A command that fails its checks (opcode, namespace, SGL, range, MDTS) is
-completed at once and has no effect. For the other errors the chunks that did
-not fail take effect, and the command's status reports the first failure.
+A command that fails its checks at fetch is completed at once and has no
+effect. The checks are made in the order below, and the first one that fails
+gives the status. The SGL1 checks apply only to a Read, Write or Dataset
+Management with PSDT 01b or 10b in a block built with SGLs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 57 35
+
+   * - Order
+     - Check
+     - Status on failure
+   * - 1
+     - Opcode is one of the five above
+     - Invalid Command Opcode
+   * - 2
+     - NSID names an enabled namespace (or is FFFFFFFFh in a Flush)
+     - Invalid Namespace or Format
+   * - 3
+     - The namespace's slot floor or shared cap is not 0
+     - Namespace Not Ready
+   * - 4
+     - FUSE is 00b and PSDT is accepted (see `SGL addressing`_)
+     - Invalid Field in Command
+   * - 5
+     - The last LBA (SLBA + NLB) inside the namespace (Read, Write, Write
+       Zeroes)
+     - LBA Out of Range
+   * - 6
+     - Transfer within MDTS (Read, Write)
+     - Invalid Field in Command
+   * - 7
+     - SGL1 subtype 0h and type 0h to 3h, and no Bit Bucket outside a Read
+     - SGL Descriptor Type Invalid
+   * - 8
+     - SGL1 Data Block address and length, or Bit Bucket length, multiples of
+       4
+     - SGL Data Block Granularity Invalid
+   * - 8
+     - SGL1 Segment or Last Segment address a multiple of 8, length a nonzero
+       multiple of 16
+     - Invalid SGL Segment Descriptor
+   * - 9
+     - SGL1 Data Block or Bit Bucket at least as long as the transfer
+     - Data SGL Length Invalid
+
+For example, a Write whose SGL1 is a Bit Bucket and whose last LBA lies past
+the end of the namespace fails with LBA Out of Range, and an 8 KiB Read whose
+SGL1 is a Data Block of 4,094 bytes fails with SGL Data Block Granularity
+Invalid, not Data SGL Length Invalid.
+
+For errors found after fetch the chunks that did not fail take effect, and the
+command's status reports the first failure.
+
+SGL addressing
+--------------
+
+A Read, Write or Dataset Management command can describe its data with a
+scatter-gather list instead of PRPs. The block builds this when the
+configuration's ``Sgl`` field is 1. Both configurations shipped in this
+revision set it to 0, so they fail every command with PSDT other than 00b with
+Invalid Field in Command, as release 1.0 does. The rest of this section
+describes the block built with ``Sgl`` = 1.
+
+PSDT 01b and 10b select SGLs, and the block treats them alike. DPTR then holds
+the first descriptor (SGL1): bytes 0 to 7 its address, bytes 8 to 11 its length
+and byte 15 its identifier (type in bits 7:4, subtype in bits 3:0). MPTR is
+never used, because the namespaces carry no metadata. Admin commands are not
+affected, and firmware's admin data moves keep using PRPs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Command
+     - PSDT
+   * - Read, Write, Dataset Management
+     - 00b PRPs, 01b and 10b SGL. 11b fails with Invalid Field in Command.
+   * - Flush, Write Zeroes
+     - 00b, 01b and 10b are accepted and DPTR is ignored. 11b fails with
+       Invalid Field in Command.
+
+The command's transfer is laid along the Data Blocks and Bit Buckets of the list
+in order. For Read and Write the transfer is (NLB + 1) times the LBA size, for
+Dataset Management it is the range list, (NR + 1) times 16 bytes. Bytes that the
+list describes beyond the transfer are ignored, and so are the descriptors
+after the one that holds the transfer's last byte, which are never checked. A Bit Bucket, allowed in reads
+only, takes its bytes of the transfer without writing them to the host. For
+example, a 512-byte-format Write at SLBA 13 of 12 blocks (6,144 bytes) whose list
+holds Data Blocks A of 1,020 bytes, B of 4 bytes and C of 5,120 bytes gives three
+chunk tasks: chunk 1 (sectors 5 to 7) takes all of A and B and the first 512
+bytes of C, chunk 2 takes the next 4,096 bytes of C and chunk 3 (sector 0)
+takes the last 512 bytes of C.
+
+Descriptors
+~~~~~~~~~~~
+
+Every descriptor must have subtype 0h (address). The accepted types are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Type
+     - Use
+   * - 0h Data Block
+     - Address and length must be multiples of 4. Length 0 is skipped.
+   * - 1h Bit Bucket
+     - Reads only. The length must be a multiple of 4, and length 0 is
+       skipped. The address is not used.
+   * - 2h Segment
+     - Points to the next segment of the list. Its address must be a multiple
+       of 8 and its length a nonzero multiple of 16 (the segment holds length /
+       16 descriptors).
+   * - 3h Last Segment
+     - As a Segment, and the segment it points to is the last one.
+
+Inside a segment, a Segment or Last Segment descriptor must be the segment's
+last descriptor. A segment whose last descriptor is a Data Block or a Bit
+Bucket ends the list there. The last segment, and SGL1 when it is a Data Block
+or a Bit Bucket, holds no Segment or Last Segment descriptor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Rule broken
+     - SCT/SC
+     - Status
+   * - Subtype other than 0h, or type above 3h
+     - 0/11h
+     - SGL Descriptor Type Invalid
+   * - Bit Bucket in a Write or in a Dataset Management range list
+     - 0/11h
+     - SGL Descriptor Type Invalid
+   * - Data Block address or length, or Bit Bucket length, not a multiple of 4
+     - 0/1Eh
+     - SGL Data Block Granularity Invalid
+   * - Segment or Last Segment address not a multiple of 8, or length 0 or not
+       a multiple of 16, or such a descriptor that is not the last of its
+       segment, or inside the last segment
+     - 0/0Dh
+     - Invalid SGL Segment Descriptor
+   * - Data Blocks and Bit Buckets describe fewer bytes than the transfer
+     - 0/0Fh
+     - Data SGL Length Invalid
+   * - More descriptors read than the walk's bound (below)
+     - 0/0Eh
+     - Invalid Number of SGL Descriptors
+   * - Host AXI error response on a list read
+     - 0/04h
+     - Data Transfer Error
+
+Where an error is found
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A command's list is read in up to three places, and the effect of an error
+depends on where it is found.
+
+- At fetch, PSDT and SGL1 itself are checked with the command's other checks
+  (see the status table of `I/O commands`_). This includes an SGL1 Data Block
+  or Bit Bucket shorter than the transfer. A command that fails here completes
+  at once and has no effect.
+- When the command is split into chunk tasks, the block walks the list to find
+  where each task's data starts. A command of one chunk needs no walk. An
+  error found by this walk ends the command: the tasks created before the
+  error run to completion, no further task is created, and the command reports
+  the error (or the status of one of its failed tasks, as for any command with
+  several failures).
+- When a task moves its data, the block reads the list again from the task's
+  start to find its host pieces. An error found now fails that task with the
+  error's status, as a host error on a PRP list does. The command's other
+  tasks run to completion.
+
+So an error past SGL1 can leave part of a write in place, just as a host error
+on a PRP list can.
+
+The walk at task creation reads at most floor(T / 2) + 16 descriptors for a
+transfer of T bytes, and the walk of one task at data time at most 2,064.
+Reading one descriptor more fails with Invalid Number of SGL Descriptors.
+Every descriptor taken from a list counts, zero-length ones and Segment
+descriptors included, and SGL1 does not. So a list that loops, or that never
+consumes a byte, always ends with this status.
+
+List reads
+~~~~~~~~~~
+
+List reads are whole, aligned 64-byte beats, so a read can cover up to 48
+bytes before a segment's first descriptor or after its last one. The block
+uses only the descriptors of the segment. A list is read at least twice, once
+at task creation (unless the command has one chunk) and once per task at data
+time.
+
+A command's CQE is written only after every list read issued for the command
+has returned, because the host may free the list once it sees the CQE. List
+reads in flight hold the idle flag low.
+
+When the host changes a list while its command is in flight, the data moved for
+that command, in its own host pieces and its own chunks, is undefined, and the
+command may fail with one of the statuses above. It never hangs, and no other
+command's data or host memory outside the pieces named by either version of the
+list is touched.
+
+Firmware reports SGL support in the SGLS field of Identify Controller with the
+value given in the register header (see the register document).
 
 Requests that meet
 ------------------

@@ -241,13 +241,13 @@ Queue and midstate tables
 Writes to these ranges are forwarded one for one as ``tbl_wr`` pulses on the
 cycle after the write is taken. Nothing is stored here and reads return 0.
 
-===========================  =============  =======  ======  ================
-Address                      Table          index    word    Condition
-===========================  =============  =======  ======  ================
-0x1000 + 16 q + 4 w          TblSq          q        w       q < NumQueues
-0x2000 + 16 q + 4 w          TblCq          q        w       q < NumQueues
-0x0600 + 0x20 d + 4 w        TblMidstate    d        w (0-7) d < NumDomains
-===========================  =============  =======  ======  ================
+===========================  =============  =======  ========  ================
+Address                      Table          index    word      Condition
+===========================  =============  =======  ========  ================
+0x1000 + 16 q + 4 w          TblSq          q        w         q < NumQueues
+0x2000 + 16 q + 4 w          TblCq          q        w         q < NumQueues
+0x0600 + 0x20 d + 4 w        TblMidstate    d        w (0-7)   d < NumDomains
+===========================  =============  =======  ========  ================
 
 The word layouts are those of the table write interface. A queue entry takes
 effect when its word 3 is written. Firmware writes words 0, 1 and 2 of an
@@ -357,3 +357,28 @@ shutdown request, firmware sets GLB_CTRL.stop_fetch, waits for STATUS.idle,
 cleans the cache for a shutdown (CLEAN, then wait for clean_busy to clear),
 and only then clears CSTS.RDY or sets CSTS.SHST to complete. Deleting one I/O
 SQ follows the same pattern with the SQ's stopped bit and SQ_COUNT.
+
+SGL support in Identify Controller
+----------------------------------
+
+Firmware builds the Identify Controller page, so it also reports what the
+block accepts in SGLs. A block built with SGL support (configuration field
+``Sgl`` = 1) takes SGLs in Read, Write and Dataset Management commands, and
+firmware then reports SGLS (bytes 536 to 539 of the page) as 0x00050002,
+which the header gives as ``CBG_ID_CTRL_SGLS_VALUE``. A block built without
+SGL support fails every I/O command with PSDT other than 00b, and firmware
+reports SGLS as 0 so that the host uses PRPs only.
+
+=====  =====  ===============================================================
+Bits   Value  Meaning
+=====  =====  ===============================================================
+1:0    10b    SGLs are supported, with dword alignment and granularity: the
+              address of a Data Block and the length of a Data Block or Bit
+              Bucket must be multiples of 4
+16     1      The Bit Bucket descriptor is supported (in reads only)
+18     1      A list may describe more bytes than the command transfers, and
+              the bytes past the transfer are ignored
+=====  =====  ===============================================================
+
+Every other bit is 0. For example, keyed Data Blocks, SGLs in MPTR and
+offsets in place of addresses are not supported.

@@ -27,6 +27,7 @@ package cbg_regs_pkg;
   localparam logic [31:0] BarCapLoValue = 32'h1401_FFFF;
   localparam logic [31:0] BarCapHiValue = 32'h0000_0020;
   localparam logic [31:0] BarVsValue = 32'h0002_0000;
+  localparam logic [31:0] IdCtrlSglsValue = 32'h0005_0002;
 
   // Identification and global configuration
   localparam reg_addr_t CsrId = 16'h0000;

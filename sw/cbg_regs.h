@@ -24,6 +24,9 @@
 #define CBG_BAR_CAP_HI_VALUE             0x0020u
 #define CBG_BAR_VS_VALUE                 0x00020000u
 
+/* Identify Controller SGLS for a block built with SGLs, 0 without them */
+#define CBG_ID_CTRL_SGLS_VALUE           0x00050002u
+
 /* Identification and global configuration */
 #define CBG_CSR_ID                       0x0000u
 #define CBG_CSR_VERSION                  0x0004u

@@ -40,6 +40,7 @@ static struct header_entry entries[] = {
     ENTRY(CBG_BAR_CAP_LO_VALUE),
     ENTRY(CBG_BAR_CAP_HI_VALUE),
     ENTRY(CBG_BAR_VS_VALUE),
+    ENTRY(CBG_ID_CTRL_SGLS_VALUE),
     ENTRY(CBG_CSR_ID),
     ENTRY(CBG_CSR_VERSION),
     ENTRY(CBG_CSR_SIZES0),

@@ -54,6 +54,7 @@ module tb_regs;
     check("BarCapLoValue", 64'(BarCapLoValue));
     check("BarCapHiValue", 64'(BarCapHiValue));
     check("BarVsValue", 64'(BarVsValue));
+    check("IdCtrlSglsValue", 64'(IdCtrlSglsValue));
     check("CsrId", 64'(CsrId));
     check("CsrVersion", 64'(CsrVersion));
     check("CsrSizes0", 64'(CsrSizes0));
