@@ -97,7 +97,7 @@ $(foreach config,$(CONFIGS),elab-$(config)): elab-%:
 test_lines = $(shell awk 'NF && $$1 !~ /^\#/ { n++; print n }' $(call tb_dir,$(1))/tests.txt 2>/dev/null)
 # The testbenches that take longest to compile start first, the top level
 # ahead of all
-TEST_FIRST := top sq_fetch index
+TEST_FIRST := top sq_fetch sq_fetch_sgl index
 TEST_ORDER := $(foreach tb,$(TEST_FIRST),$(filter $(tb),$(TESTBENCHES))) $(filter-out $(TEST_FIRST),$(TESTBENCHES))
 TEST_IDS := $(foreach sim,$(SIMULATORS),$(foreach tb,$(TEST_ORDER),\
 	$(foreach line,$(or $(call test_lines,$(tb)),0),$(sim)/$(tb)/$(line))))

@@ -160,12 +160,31 @@ Order  Check                                                Status on failure
 2      nsid in 1 to 32 and the namespace enabled            Invalid Namespace
 3      ``slot_floor`` or ``slot_cap`` of the namespace      Namespace Not Ready
        is not 0                                             (0/82h)
-4      PSDT = 0 and FUSE = 0                                Invalid Field
+4      FUSE = 0, and PSDT = 0 (``Sgl`` = 0) or PSDT not     Invalid Field
+       11b (``Sgl`` = 1)
 5      Read, Write, Write Zeroes: slba + nlb + 1 <=         LBA Out of Range
        size_lbas
 6      Read, Write: (nlb + 1) x LBA size <=                 Invalid Field
        4096 << mdts_log2 (no limit when mdts_log2 = 0)
+7      SGL1: subtype 0h, type 0h to 3h, Bit Bucket only     SGL Descriptor Type
+       in a Read                                            Invalid (0/11h)
+8      SGL1 Data Block: address and length multiples of 4,  SGL Data Block
+       Bit Bucket: length a multiple of 4                   Granularity Invalid
+                                                            (0/1Eh)
+8      SGL1 Segment or Last Segment: address a multiple     Invalid SGL Segment
+       of 8, length a nonzero multiple of 16                Descriptor (0/0Dh)
+9      SGL1 Data Block or Bit Bucket length >= transfer     Data SGL Length
+       ((nlb + 1) x LBA size, or (NR + 1) x 16 for DSM)     Invalid (0/0Fh)
 =====  ===================================================  ====================
+
+Checks 7 to 9 apply only when the unit is built with ``Sgl`` = 1, to a Read,
+Write or DSM with PSDT 01b or 10b. Such a command leaves with ``cmd.sgl`` set,
+and DPTR goes on unchanged in ``prp1`` and ``prp2``. Flush and Write Zeroes
+ignore DPTR. The length compare of check 9 is made for both LBA formats at
+once, and the namespace's format picks one result at the end, so the
+namespace table read stays off the compare path. With ``Sgl`` = 1 the check
+stage alone met the 3.0 ns clock with 706 ps to spare in a trial synthesis
+(778 ps with ``Sgl`` = 0).
 
 A Flush with nsid ``FFFFFFFFh`` is served as a Flush of namespace index 0,
 with that namespace's enabled bit. A failed SQE still takes a slot and goes
@@ -368,13 +387,27 @@ not_ready     Namespace Not Ready at once for a namespace with floor and cap
 drr           weights 8:4:2:1 saturated, each share within 5%
 random        mixed traffic, errors, slot limits, namespaces closing, some
               namespaces with neither floor nor cap
+psdt          every PSDT with every opcode and a broadcast Flush, Flush and
+              Write Zeroes with a DPTR that breaks every SGL1 rule, admin
+              SQEs with every PSDT
+sgl_errors    each SGL1 rule broken alone for Read, Write and DSM in both LBA
+              formats, then two rules at once to pin the check order
+sgl_shapes    SGL1 Data Block of exactly the transfer and longer, Segment,
+              Last Segment, Bit Bucket in a Read, the largest transfers
+sgl_random    random SGL1 near the rule edges on six queues, random MDTS
 reset         reset in mid-traffic, then a doorbell and a table write in the
               first cycle after it
 ============  ===============================================================
 
+The same testbench is built a second time with ``Sgl`` = 1 as
+``dv/unit/sq_fetch_sgl``, whose top only sets the parameter. Its model applies
+the SGL1 rules, and each SGL test case is also checked against the status it
+was built for, so a case that misses its rule is reported. Without SGLs the
+SGL tests expect Invalid Field for every PSDT other than 00b.
+
 The testbench builds with the RAM macro models (``CBG_RAM_MACROS``), so the
-RAMs are tiled as in synthesis. Every line of ``tests.txt`` (26 runs) passes
-in Verilator and in the simulator. The runs from a random initial state
+RAMs are tiled as in synthesis. Every line of ``tests.txt`` (32 runs, and 12 in
+``sq_fetch_sgl``) passes in Verilator and in the simulator. The runs from a random initial state
 (``random`` and ``slots`` in the simulator) and the line coverage (every line
 of the unit but one, the weighted-mode fallback taken when the high class
 still has no credit after a refill) were measured on the 24 runs without

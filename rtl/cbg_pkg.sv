@@ -22,6 +22,7 @@ package cbg_pkg;
     int unsigned MaxBurst;
     int unsigned AdminSlots;
     int unsigned DramIdW;
+    int unsigned Sgl;
   } cbg_cfg_t;
 
   localparam cbg_cfg_t CbgCfgFull = '{
@@ -39,7 +40,8 @@ package cbg_pkg;
       OverflowEntries: 64,
       MaxBurst: 8,
       AdminSlots: 8,
-      DramIdW: 6
+      DramIdW: 6,
+      Sgl: 0
   };
 
   localparam cbg_cfg_t CbgCfgLayout = '{
@@ -57,7 +59,8 @@ package cbg_pkg;
       OverflowEntries: 64,
       MaxBurst: 8,
       AdminSlots: 8,
-      DramIdW: 6
+      DramIdW: 6,
+      Sgl: 0
   };
 
   // Field widths are fixed at the full configuration's sizes so that every
@@ -125,6 +128,11 @@ package cbg_pkg;
   localparam status_t StsLbaOutOfRange = {3'd0, 8'h80};
   localparam status_t StsCapacityExceeded = {3'd0, 8'h81};
   localparam status_t StsNamespaceNotReady = {3'd0, 8'h82};
+  localparam status_t StsInvalidSglSegment = {3'd0, 8'h0D};
+  localparam status_t StsInvalidSglCount = {3'd0, 8'h0E};
+  localparam status_t StsDataSglLength = {3'd0, 8'h0F};
+  localparam status_t StsSglTypeInvalid = {3'd0, 8'h11};
+  localparam status_t StsSglGranularity = {3'd0, 8'h1E};
   localparam status_t StsWriteFault = {3'd2, 8'h80};
   localparam status_t StsUnrecoveredRead = {3'd2, 8'h81};
 
@@ -148,6 +156,21 @@ package cbg_pkg;
     logic [1:0]  fuse;
     logic [7:0]  opcode;
   } sqe_t;
+
+  // SGL descriptor as it sits in host memory, byte 0 in the low bits
+  localparam logic [3:0] SglDataBlock = 4'h0;
+  localparam logic [3:0] SglBitBucket = 4'h1;
+  localparam logic [3:0] SglSegment = 4'h2;
+  localparam logic [3:0] SglLastSegment = 4'h3;
+  localparam logic [3:0] SglSubAddress = 4'h0;
+
+  typedef struct packed {
+    logic [3:0]  sgl_type;
+    logic [3:0]  subtype;
+    logic [23:0] reserved;
+    logic [31:0] length;
+    host_addr_t  addr;
+  } sgl_desc_t;
 
   // Completion queue entry, dword 0 in the low bits
   typedef struct packed {
@@ -340,6 +363,7 @@ package cbg_pkg;
     logic        const_time;
     logic        fua;
     logic        deallocate;
+    logic        sgl;
     logic [63:0] slba;
     logic [15:0] nlb;
     logic [7:0]  dsm_ranges;

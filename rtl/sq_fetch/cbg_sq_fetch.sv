@@ -315,6 +315,7 @@ module cbg_sq_fetch
   ns_t                                  p2_ns;
   task_kind_e                           p2_kind;
   cost_t                                p2_cost;
+  logic                                 p2_sgl;
   parse_t                               p3;
   logic                                 p3_valid;
   status_t                              p3_status;
@@ -322,12 +323,14 @@ module cbg_sq_fetch
   ns_t                                  p3_ns;
   task_kind_e                           p3_kind;
   cost_t                                p3_cost;
+  logic                                 p3_sgl;
 
   status_t                              check_status;
   logic                                 check_anon;
   ns_t                                  check_ns;
   task_kind_e                           check_kind;
   cost_t                                check_cost;
+  logic                                 check_sgl;
 
   logic                                 p3_admin;
   logic                                 p3_dropped_before;
@@ -408,6 +411,7 @@ module cbg_sq_fetch
       p2_ns     <= check_ns;
       p2_kind   <= check_kind;
       p2_cost   <= check_cost;
+      p2_sgl    <= check_sgl;
 
       p3        <= p2;
       p3_status <= p2_status;
@@ -415,12 +419,14 @@ module cbg_sq_fetch
       p3_ns     <= p2_ns;
       p3_kind   <= p2_kind;
       p3_cost   <= p2_cost;
+      p3_sgl    <= p2_sgl;
     end
   end
 
   cbg_sq_check #(
       .NumNs    (NumNs),
-      .CostWidth(CostWidth)
+      .CostWidth(CostWidth),
+      .Sgl      (Cfg.Sgl)
   ) u_check (
       .sqe      (p1.sqe),
       .admin    (p1.qid == '0),
@@ -430,7 +436,8 @@ module cbg_sq_fetch
       .slot_anon(check_anon),
       .ns       (check_ns),
       .kind     (check_kind),
-      .cost     (check_cost)
+      .cost     (check_cost),
+      .sgl      (check_sgl)
   );
 
   // Slot stage
@@ -508,6 +515,7 @@ module cbg_sq_fetch
       .take_ns        (p3_ns),
       .take_kind      (p3_kind),
       .take_cost      (p3_cost),
+      .take_sgl       (p3_sgl),
       .take_sqe       (p3.sqe),
       .open_ready     (open_in_ready),
       .admin_ready    (admin_in_ready),
@@ -755,6 +763,11 @@ module cbg_sq_fetch
       host_ar
   ))
   else $error("AR changed before it was taken");
+
+  // SGL only on commands with data, and only where SGLs are built
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cmd_valid && cmd.sgl) || (Cfg.Sgl != 0 && cmd.kind inside {KindRead, KindWrite, KindDealloc}))
+  else $error("SGL flag on a command that cannot carry it");
 `endif
 
 endmodule

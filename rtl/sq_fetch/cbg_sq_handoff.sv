@@ -25,6 +25,7 @@ module cbg_sq_handoff
     input  ns_t                        take_ns,
     input  task_kind_e                 take_kind,
     input  logic       [CostWidth-1:0] take_cost,
+    input  logic                       take_sgl,
     input  sqe_t                       take_sqe,
     output logic                       open_ready,
     output logic                       admin_ready,
@@ -155,6 +156,7 @@ module cbg_sq_handoff
     store_cmd.slba = has_lbas ? {take_sqe.cdw11, take_sqe.cdw10} : '0;
     store_cmd.nlb = has_lbas ? take_sqe.cdw12[15:0] : '0;
     store_cmd.dsm_ranges = is_dsm ? take_sqe.cdw10[7:0] : '0;
+    store_cmd.sgl = take_sgl;
     store_cmd.prp1 = take_sqe.prp1;
     store_cmd.prp2 = take_sqe.prp2;
   end

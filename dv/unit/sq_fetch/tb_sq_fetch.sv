@@ -1,8 +1,18 @@
 // Unit testbench of cbg_sq_fetch
-module tb_sq_fetch;
+module tb_sq_fetch
   import cbg_pkg::*;
+#(
+    parameter int unsigned Sgl = 0
+);
 
-  localparam cbg_cfg_t Cfg = CbgCfgFull;
+  function automatic cbg_cfg_t unit_config();
+    cbg_cfg_t c;
+    c = CbgCfgFull;
+    c.Sgl = Sgl;
+    return c;
+  endfunction
+
+  localparam cbg_cfg_t Cfg = unit_config();
   localparam int unsigned NumQueues = Cfg.NumQueues;
   localparam int unsigned NumNs = Cfg.NumNs;
   localparam int unsigned NumSlots = Cfg.NumSlots;
@@ -230,7 +240,9 @@ module tb_sq_fetch;
     if (!c.enabled) return StsInvalidNamespace;
     // Namespace Not Ready, DNR clear
     if (c.slot_floor == 0 && c.slot_cap == 0) return {3'd0, 8'h82};
-    if (s.psdt != 0 || s.fuse != 0) return StsInvalidField;
+    if (s.fuse != 0) return StsInvalidField;
+    // PSDT 11b is reserved, and without SGL support only 00b is taken
+    if (s.psdt == 2'b11 || (Sgl == 0 && s.psdt != 0)) return StsInvalidField;
     if (s.opcode inside {8'h01, 8'h02, 8'h08}) begin
       last_lba = 65'({s.cdw11, s.cdw10}) + 65'(s.cdw12[15:0]) + 65'd1;
       if (last_lba > 65'(c.size_lbas)) return StsLbaOutOfRange;
@@ -239,6 +251,41 @@ module tb_sq_fetch;
       bytes = (longint'(s.cdw12[15:0]) + 1) * ((c.lba_fmt == LbaFmt4k) ? 4096 : 512);
       if (bytes > (longint'(4096) << glb_cfg.mdts_log2)) return StsInvalidField;
     end
+    if (model_uses_sgl(s)) return model_sgl1_status(s, c);
+    return StsSuccess;
+  endfunction
+
+  // Read, Write and Dataset Management take SGL1 from DPTR; Flush and Write
+  // Zeroes ignore DPTR
+  function automatic bit model_uses_sgl(sqe_t s);
+    return Sgl != 0 && s.psdt inside {2'b01, 2'b10} && s.opcode inside {8'h01, 8'h02, 8'h09};
+  endfunction
+
+  // Bytes the command moves: LBAs for Read and Write, 16-byte ranges for DSM
+  function automatic longint unsigned model_xfer_bytes(sqe_t s, ns_cfg_t c);
+    if (s.opcode == 8'h09) return (longint'(s.cdw10[7:0]) + 1) * 16;
+    return (longint'(s.cdw12[15:0]) + 1) * ((c.lba_fmt == LbaFmt4k) ? 4096 : 512);
+  endfunction
+
+  // SGL1 rules, with the descriptor read byte by byte: address in bytes 0-7,
+  // length in bytes 8-11, identifier in byte 15 (type in its high nibble)
+  function automatic status_t model_sgl1_status(sqe_t s, ns_cfg_t c);
+    longint unsigned address;
+    longint unsigned length;
+    int unsigned desc_type;
+    int unsigned subtype;
+    address = s.prp1;
+    length = longint'(s.prp2[31:0]);
+    desc_type = int'(s.prp2[63:60]);
+    subtype = int'(s.prp2[59:56]);
+    if (subtype != 0 || desc_type > 3) return StsSglTypeInvalid;
+    if (desc_type == 1 && s.opcode != 8'h02) return StsSglTypeInvalid;
+    if (desc_type >= 2) begin
+      if (address % 8 != 0 || length == 0 || length % 16 != 0) return StsInvalidSglSegment;
+      return StsSuccess;
+    end
+    if ((desc_type == 0 && address % 4 != 0) || length % 4 != 0) return StsSglGranularity;
+    if (length < model_xfer_bytes(s, c)) return StsDataSglLength;
     return StsSuccess;
   endfunction
 
@@ -278,6 +325,7 @@ module tb_sq_fetch;
       c.deallocate = s.cdw11[2];
       c.dsm_ranges = s.cdw10[7:0];
     end
+    c.sgl  = model_uses_sgl(s);
     c.prp1 = s.prp1;
     c.prp2 = s.prp2;
     return c;
@@ -446,9 +494,58 @@ module tb_sq_fetch;
     return s;
   endfunction
 
+  // DPTR as SGL1: address, length, random reserved bytes and the identifier
+  function automatic sqe_t with_sgl1(sqe_t s, logic [1:0] psdt, logic [3:0] desc_type,
+                                     logic [3:0] subtype, longint unsigned address,
+                                     longint unsigned length);
+    s.psdt = psdt;
+    s.prp1 = address;
+    s.prp2 = {desc_type, subtype, 24'(rnd()), 32'(length)};
+    return s;
+  endfunction
+
+  function automatic longint unsigned random_sgl_address(int unsigned align);
+    return {32'(rnd()), 32'(rnd())} & ~(longint'(align) - 1);
+  endfunction
+
+  // SGL1 drawn around the edges of the descriptor rules
+  function automatic sqe_t random_sgl1(sqe_t s, int ns);
+    longint unsigned xfer;
+    longint unsigned address;
+    longint unsigned length;
+    logic [3:0] desc_type;
+    logic [3:0] subtype;
+    xfer = model_xfer_bytes(s, ns_cfg[ns]);
+    address = random_sgl_address(8);
+    desc_type = 4'(rnd_range(0, 3));
+    subtype = chance(5) ? 4'(rnd_range(1, 15)) : 4'h0;
+    case (rnd_range(
+        0, 9
+    ))
+      0: length = xfer;
+      1: length = xfer + 4 * longint'(rnd_range(1, 1000));
+      2: length = xfer - 4;
+      3: length = 0;
+      4: length = 64'hFFFF_FFFC;
+      5: length = 16 * longint'(rnd_range(1, 300));
+      6: length = longint'(rnd());
+      7: begin
+        address = address + longint'(rnd_range(1, 7));
+        length  = xfer;
+      end
+      8: length = xfer + longint'(rnd_range(1, 3));
+      default: begin
+        desc_type = 4'(rnd());
+        length = xfer;
+      end
+    endcase
+    return with_sgl1(s, 2'(rnd_range(1, 2)), desc_type, subtype, address, length);
+  endfunction
+
   function automatic sqe_t random_sqe(int ns, int error_pct);
     sqe_t s;
     s = random_good_sqe(ns);
+    if (Sgl != 0 && chance(40)) s = random_sgl1(s, ns);
     if (chance(error_pct)) begin
       case (rnd_range(
           0, 6
@@ -1175,6 +1272,300 @@ module tb_sq_fetch;
     ar_log.delete();
   endtask
 
+  // Submits an SQE built to meet one rule. The status named is the one with
+  // SGL support; without it every PSDT but 00b fails as an invalid field
+  // once opcode and namespace pass. The model must agree with the case, so a
+  // case that misses its rule is reported.
+  int case_count = 0;
+
+  task automatic submit_case(int q, sqe_t s, status_t intended);
+    status_t expected;
+    status_t modelled;
+    expected = intended;
+    if (Sgl == 0 && s.psdt != 0 && q != 0 &&
+        !(intended inside {StsInvalidOpcode, StsInvalidNamespace, StsNamespaceNotReady})) begin
+      expected = StsInvalidField;
+    end
+    modelled = model_status(q, s);
+    if (modelled != expected) begin
+      err($sformatf(
+          "case %0d: model gives %h, the case was built for %h", case_count, modelled, expected));
+    end
+    case_count++;
+    submit(q, s);
+  endtask
+
+  function automatic sqe_t data_sqe(logic [7:0] opcode, int ns);
+    sqe_t s;
+    int   nlb;
+    nlb = (ns_cfg[ns].lba_fmt == LbaFmt4k) ? rnd_range(0, 7) : rnd_range(0, 63);
+    s   = make_sqe(opcode, 32'(ns + 1), longint'(rnd_range(0, 1000)), nlb);
+    if (opcode == 8'h09) begin
+      s.cdw10 = 32'(rnd_range(0, 255));
+      s.cdw11 = 32'h4;
+    end
+    return s;
+  endfunction
+
+  // Every PSDT with every opcode, SGL1 a Data Block of exactly the transfer
+  task automatic test_psdt();
+    logic [7:0] opcodes[6] = '{8'h00, 8'h01, 8'h02, 8'h08, 8'h09, 8'h05};
+    sqe_t s;
+    setup_cq(0, 32);
+    setup_sq(0, 32, 0, 0);
+    setup_cq(1, 1024);
+    setup_sq(1, 256, 1, 0);
+    wait_quiet(20);
+    for (int ns = 0; ns < 2; ns++) begin
+      foreach (opcodes[i]) begin
+        for (int psdt = 0; psdt < 4; psdt++) begin
+          status_t intended;
+          s = data_sqe(opcodes[i], ns);
+          if (psdt != 0) begin
+            s = with_sgl1(
+                s,
+                2'(psdt),
+                SglDataBlock,
+                SglSubAddress,
+                random_sgl_address(
+                    4
+                ),
+                model_xfer_bytes(
+                    s, ns_cfg[ns])
+            );
+          end
+          intended = StsSuccess;
+          if (opcodes[i] == 8'h05) intended = StsInvalidOpcode;
+          else if (psdt == 3) intended = StsInvalidField;
+          submit_case(1, s, intended);
+        end
+      end
+      // Flush and Write Zeroes ignore a DPTR that breaks every SGL1 rule
+      foreach (opcodes[i]) begin
+        if (opcodes[i] inside {8'h00, 8'h08}) begin
+          for (int psdt = 1; psdt < 3; psdt++) begin
+            s = data_sqe(opcodes[i], ns);
+            s = with_sgl1(s, 2'(psdt), 4'hF, 4'h5, random_sgl_address(1) | 64'h1, 3);
+            submit_case(1, s, StsSuccess);
+          end
+        end
+      end
+    end
+    // Flush of every namespace
+    for (int psdt = 0; psdt < 4; psdt++) begin
+      s = make_sqe(8'h00, 32'hFFFF_FFFF, 0, 0);
+      s.psdt = 2'(psdt);
+      submit_case(1, s, (psdt == 3) ? StsInvalidField : StsSuccess);
+    end
+    // Admin SQEs go to firmware whole, whatever their PSDT
+    for (int psdt = 0; psdt < 4; psdt++) begin
+      s = make_sqe(8'h06, 0, 0, 0);
+      s.psdt = 2'(psdt);
+      submit(0, s);
+    end
+    wait_quiet();
+    ar_log.delete();
+  endtask
+
+  // Each SGL1 rule broken on its own, then two at once to fix the check order
+  task automatic test_sgl_errors();
+    logic [7:0] opcodes[3] = '{8'h01, 8'h02, 8'h09};
+    sqe_t base;
+    sqe_t s;
+    longint unsigned xfer;
+    longint unsigned address;
+    logic [1:0] psdt;
+    setup_cq(1, 1024);
+    setup_sq(1, 256, 1, 0);
+    wait_quiet(20);
+    for (int ns = 0; ns < 2; ns++) begin
+      foreach (opcodes[i]) begin
+        base = data_sqe(opcodes[i], ns);
+        xfer = model_xfer_bytes(base, ns_cfg[ns]);
+        address = random_sgl_address(8);
+        psdt = 2'(rnd_range(1, 2));
+
+        // Descriptor type and subtype
+        for (int t = 4; t < 16; t++) begin
+          submit_case(1, with_sgl1(base, psdt, 4'(t), SglSubAddress, address, xfer),
+                      StsSglTypeInvalid);
+        end
+        for (int t = 0; t < 4; t++) begin
+          submit_case(1, with_sgl1(base, psdt, 4'(t), 4'(rnd_range(1, 15)), address, xfer),
+                      StsSglTypeInvalid);
+        end
+        if (opcodes[i] != 8'h02) begin
+          submit_case(1, with_sgl1(base, psdt, SglBitBucket, SglSubAddress, address, xfer),
+                      StsSglTypeInvalid);
+          submit_case(1, with_sgl1(base, psdt, SglBitBucket, SglSubAddress, address, xfer + 2),
+                      StsSglTypeInvalid);
+        end
+
+        // Granularity of Data Block and Bit Bucket
+        for (int k = 1; k < 4; k++) begin
+          submit_case(1, with_sgl1(
+                      base, psdt, SglDataBlock, SglSubAddress, address + longint'(k), xfer),
+                      StsSglGranularity);
+          submit_case(1, with_sgl1(
+                      base, psdt, SglDataBlock, SglSubAddress, address, xfer + longint'(k)),
+                      StsSglGranularity);
+          if (opcodes[i] == 8'h02) begin
+            submit_case(1, with_sgl1(
+                        base, psdt, SglBitBucket, SglSubAddress, address, xfer + longint'(k)),
+                        StsSglGranularity);
+          end
+        end
+        submit_case(1, with_sgl1(base, psdt, SglDataBlock, SglSubAddress, address + 2, xfer - 4),
+                    StsSglGranularity);
+
+        // Segment and Last Segment address and length
+        for (int t = 2; t < 4; t++) begin
+          for (int k = 1; k < 8; k++) begin
+            submit_case(1, with_sgl1(base, psdt, 4'(t), SglSubAddress, address + longint'(k), 4096),
+                        StsInvalidSglSegment);
+          end
+          submit_case(1, with_sgl1(base, psdt, 4'(t), SglSubAddress, address, 0),
+                      StsInvalidSglSegment);
+          submit_case(1, with_sgl1(base, psdt, 4'(t), SglSubAddress, address, 8),
+                      StsInvalidSglSegment);
+          submit_case(1, with_sgl1(base, psdt, 4'(t), SglSubAddress, address, 24),
+                      StsInvalidSglSegment);
+          submit_case(1, with_sgl1(base, psdt, 4'(t), SglSubAddress, address, 64'hFFFF_FFF8),
+                      StsInvalidSglSegment);
+        end
+
+        // Data Block or Bit Bucket shorter than the transfer
+        submit_case(1, with_sgl1(base, psdt, SglDataBlock, SglSubAddress, address, xfer - 4),
+                    StsDataSglLength);
+        submit_case(1, with_sgl1(base, psdt, SglDataBlock, SglSubAddress, address, 4),
+                    StsDataSglLength);
+        submit_case(1, with_sgl1(base, psdt, SglDataBlock, SglSubAddress, address, 0),
+                    StsDataSglLength);
+        if (opcodes[i] == 8'h02) begin
+          submit_case(1, with_sgl1(base, psdt, SglBitBucket, SglSubAddress, address, xfer - 4),
+                      StsDataSglLength);
+          submit_case(1, with_sgl1(base, psdt, SglBitBucket, SglSubAddress, address, 0),
+                      StsDataSglLength);
+        end
+
+        // Two rules broken: the earlier check decides
+        submit_case(1, with_sgl1(base, psdt, 4'h0, 4'h3, address + 1, xfer - 4), StsSglTypeInvalid);
+        submit_case(1, with_sgl1(base, 2'b11, 4'hC, SglSubAddress, address, xfer), StsInvalidField);
+        s = with_sgl1(base, psdt, SglDataBlock, SglSubAddress, address, xfer);
+        s.fuse = 2'b01;
+        submit_case(1, s, StsInvalidField);
+        s = with_sgl1(base, psdt, 4'hC, SglSubAddress, address, xfer);
+        s.nsid = 0;
+        submit_case(1, s, StsInvalidNamespace);
+        s.nsid   = 32'(ns + 1);
+        s.opcode = 8'h0C;
+        submit_case(1, s, StsInvalidOpcode);
+        if (opcodes[i] != 8'h09) begin
+          s = with_sgl1(base, psdt, 4'hC, SglSubAddress, address, 0);
+          s.cdw10 = 32'(ns_cfg[ns].size_lbas);
+          s.cdw11 = 0;
+          submit_case(1, s, StsLbaOutOfRange);
+          // Over MDTS (128 KiB) in either LBA format
+          s = with_sgl1(base, psdt, SglDataBlock, SglSubAddress, address, 0);
+          s.cdw12[15:0] = 16'd256;
+          s.cdw10 = 0;
+          s.cdw11 = 0;
+          submit_case(1, s, StsInvalidField);
+        end
+      end
+    end
+    wait_quiet();
+    ar_log.delete();
+  endtask
+
+  // SGL1 shapes that pass the command checks
+  task automatic test_sgl_shapes();
+    logic [7:0] opcodes[3] = '{8'h01, 8'h02, 8'h09};
+    sqe_t base;
+    longint unsigned xfer;
+    longint unsigned address;
+    setup_cq(1, 1024);
+    setup_sq(1, 256, 1, 0);
+    wait_quiet(20);
+    for (int ns = 0; ns < 2; ns++) begin
+      foreach (opcodes[i]) begin
+        for (int psdt = 1; psdt < 3; psdt++) begin
+          base = data_sqe(opcodes[i], ns);
+          xfer = model_xfer_bytes(base, ns_cfg[ns]);
+          address = random_sgl_address(8);
+          submit_case(1, with_sgl1(base, 2'(psdt), SglDataBlock, SglSubAddress, address, xfer),
+                      StsSuccess);
+          submit_case(1, with_sgl1(
+                      base, 2'(psdt), SglDataBlock, SglSubAddress, address + 4, xfer + 4),
+                      StsSuccess);
+          submit_case(1, with_sgl1(
+                      base, 2'(psdt), SglDataBlock, SglSubAddress, address, 64'hFFFF_FFFC),
+                      StsSuccess);
+          for (int t = 2; t < 4; t++) begin
+            submit_case(1, with_sgl1(base, 2'(psdt), 4'(t), SglSubAddress, address, 16),
+                        StsSuccess);
+            submit_case(1, with_sgl1(base, 2'(psdt), 4'(t), SglSubAddress, address, 4096),
+                        StsSuccess);
+            submit_case(1, with_sgl1(base, 2'(psdt), 4'(t), SglSubAddress, address, 64'hFFFF_FFF0),
+                        StsSuccess);
+          end
+          // A Bit Bucket has no address to check
+          if (opcodes[i] == 8'h02) begin
+            submit_case(1, with_sgl1(base, 2'(psdt), SglBitBucket, SglSubAddress, address, xfer),
+                        StsSuccess);
+            submit_case(
+                1, with_sgl1(
+                base, 2'(psdt), SglBitBucket, SglSubAddress, random_sgl_address(1), xfer + 64),
+                StsSuccess);
+          end
+        end
+      end
+      // Largest transfers: MDTS for Read and Write, 256 ranges for DSM
+      base = data_sqe(8'h02, ns);
+      base.cdw12[15:0] = (ns_cfg[ns].lba_fmt == LbaFmt4k) ? 16'd31 : 16'd255;
+      xfer = model_xfer_bytes(base, ns_cfg[ns]);
+      submit_case(1, with_sgl1(base, 2'b01, SglDataBlock, SglSubAddress, 0, xfer), StsSuccess);
+      submit_case(1, with_sgl1(base, 2'b01, SglDataBlock, SglSubAddress, 0, xfer - 4),
+                  StsDataSglLength);
+      base = data_sqe(8'h09, ns);
+      base.cdw10 = 32'd255;
+      submit_case(1, with_sgl1(base, 2'b10, SglDataBlock, SglSubAddress, 0, 4096), StsSuccess);
+      submit_case(1, with_sgl1(base, 2'b10, SglDataBlock, SglSubAddress, 0, 4092),
+                  StsDataSglLength);
+    end
+    wait_quiet();
+    ar_log.delete();
+  endtask
+
+  // SGL1 of every kind on many queues and namespaces under backpressure
+  task automatic test_sgl_random();
+    setup_cq(0, 64);
+    setup_sq(0, 64, 0, 0);
+    for (int c = 1; c <= 2; c++) setup_cq(c, 256);
+    for (int q = 1; q <= 6; q++) setup_sq(q, rnd_range(8, 64), 1 + q % 2, q % 4);
+    glb_cfg.mdts_log2 = 4'(rnd_range(0, 6));
+    open_ready_pct = 60;
+    cmd_ready_pct = 60;
+    wait_quiet(20);
+    for (int i = 0; i < 1500; i++) begin
+      int   q;
+      int   ns;
+      sqe_t s;
+      q  = rnd_range(0, 6);
+      ns = rnd_range(0, 8);
+      if (q == 0) begin
+        submit(0, make_sqe(8'h06, 0, 0, 0));
+        continue;
+      end
+      s = random_sqe(ns, 10);
+      if (chance(50)) s = random_sgl1(s, ns);
+      submit(q, s);
+      if (chance(5)) wait_cycles(rnd_range(0, 20));
+    end
+    wait_quiet();
+    ar_log.delete();
+  endtask
+
   task automatic test_slots();
     int opened_before[4];
     int total;
@@ -1764,6 +2155,10 @@ module tb_sq_fetch;
       "wrr": test_wrr();
       "burst": test_burst();
       "checks": test_checks();
+      "psdt": test_psdt();
+      "sgl_errors": test_sgl_errors();
+      "sgl_shapes": test_sgl_shapes();
+      "sgl_random": test_sgl_random();
       "slots": test_slots();
       "cq_reserve": test_cq_reserve();
       "stop": test_stop();
