@@ -1,0 +1,727 @@
+// Walk of an SGL at task creation. Every namespace has at most one walk, whose
+// position in the list is kept in a few registers, and a window of two list
+// beats in RAM that is refilled ahead of the position. One shared two-stage
+// step takes a namespace round robin, reads its current descriptor and byte
+// counts from RAM, and either pushes the cursor of the next task boundary,
+// moves to the next descriptor, follows a segment, or ends the walk.
+module cbg_sgl_walk
+  import cbg_pkg::*;
+  import cbg_sgl_pkg::*;
+#(
+    parameter cbg_cfg_t Cfg = CbgCfgFull,
+    parameter type sgl_walk_start_t = cbg_sgl_pkg::sgl_walk_start_t,
+    parameter type sgl_walk_entry_t = cbg_sgl_pkg::sgl_walk_entry_t,
+    parameter type haxi_ar_t = cbg_pkg::haxi_ar_t,
+    parameter type haxi_r_t = cbg_pkg::haxi_r_t,
+    parameter logic [HostIdW-1:0] FirstId = SglWalkFirstId,
+    parameter int unsigned Ids = SglWalkIds,
+    parameter int unsigned QueueDepth = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start_valid,
+    output logic start_ready,
+    input sgl_walk_start_t start,
+    output logic [Cfg.NumNs-1:0] entry_avail,
+    input logic entry_rd_en,
+    input ns_t entry_rd_ns,
+    output sgl_walk_entry_t entry_rd_data,
+    input logic entry_pop,
+    input ns_t entry_pop_ns,
+    output logic ar_valid,
+    input logic ar_ready,
+    output haxi_ar_t ar,
+    input logic r_valid,
+    input haxi_r_t r,
+    output logic idle
+);
+
+  localparam int unsigned NsWidth = $clog2(Cfg.NumNs);
+  localparam int unsigned IdWidth = (Ids > 1) ? $clog2(Ids) : 1;
+  localparam int unsigned QueueSlotWidth = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
+  localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned Lanes = 8;
+  localparam int unsigned LaneWidth = 64;
+  localparam int unsigned EntryWidth = $bits(sgl_walk_entry_t);
+  localparam int unsigned BoundaryWidth = 13;
+  localparam logic [BoundaryWidth-1:0] ChunkBytes = 13'd4096;
+  localparam logic [31:0] BoundSlack = 32'd16;
+  // Every RAM here is placed on register-file macros. In flops the beat
+  // window alone would take 32,768 registers.
+  localparam int unsigned RamFlopBits = 1024;
+
+  typedef logic [NsWidth-1:0] ns_index_t;
+  typedef logic [IdWidth-1:0] id_index_t;
+  typedef logic [CountWidth-1:0] qcount_t;
+  typedef logic [QueueSlotWidth-1:0] qslot_t;
+  typedef logic [BoundaryWidth-1:0] boundary_t;
+  typedef logic [SegLeftW-1:0] seg_left_t;
+
+  // Start values of a walk
+  typedef struct packed {
+    sgl_desc_t   sgl1;
+    logic [31:0] xfer_bytes;
+    boundary_t   first_len;
+    logic [31:0] bound;
+  } start_record_t;
+
+  // Byte counts of a walk, read and written only by the step
+  typedef struct packed {
+    status_t     end_status;
+    logic [31:0] offset;
+    boundary_t   to_boundary;
+    logic [31:0] to_end;
+    logic [31:0] budget;
+  } walk_counts_t;
+
+  // A window slot holds the beat whose address bit 6 equals the slot index
+  typedef enum logic [1:0] {
+    SlotEmpty,
+    SlotWait,
+    SlotFull,
+    SlotError
+  } slot_e;
+
+  // Walk state per namespace
+  logic            [Cfg.NumNs-1:0] active;
+  logic            [Cfg.NumNs-1:0] ending;
+  logic            [Cfg.NumNs-1:0] in_sgl1;
+  logic            [Cfg.NumNs-1:0] no_bucket;
+  logic            [Cfg.NumNs-1:0] seg_last;
+  logic            [Cfg.NumNs-1:0] fresh;
+  logic            [Cfg.NumNs-1:0] exhausted;
+  host_addr_t                      next_addr        [Cfg.NumNs];
+  seg_left_t                       seg_left         [Cfg.NumNs];
+  slot_e                           slot_state       [Cfg.NumNs] [2];
+
+  // Cursor queues
+  qslot_t                          queue_head       [Cfg.NumNs];
+  qslot_t                          queue_tail       [Cfg.NumNs];
+  qcount_t                         queue_count      [Cfg.NumNs];
+
+  // Reads in flight, one per ID
+  logic            [      Ids-1:0] id_busy;
+  ns_index_t                       id_ns            [      Ids];
+  logic            [      Ids-1:0] id_slot;
+
+  // Step, first stage
+  logic            [Cfg.NumNs-1:0] step_request;
+  logic                            pick_valid;
+  // One-hot grant is not needed beside its index
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [Cfg.NumNs-1:0] pick_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ns_index_t                       pick_ns;
+  host_addr_t                      pick_addr;
+  logic            [          2:0] pick_qword;
+  logic                            pick_slot;
+
+  // Step, second stage
+  logic                            step_valid;
+  ns_index_t                       step_ns;
+  host_addr_t                      step_read_addr;
+  slot_e                           step_first_beat;
+  slot_e                           step_second_beat;
+  logic            [LaneWidth-1:0] lane_data        [    Lanes];
+  start_record_t                   start_record;
+  start_record_t                   start_data;
+  walk_counts_t                    counts_data;
+  walk_counts_t                    counts;
+  logic                            bypass_valid;
+  ns_index_t                       bypass_ns;
+  walk_counts_t                    bypass_counts;
+  logic            [LaneWidth-1:0] window           [    Lanes];
+  sgl_desc_t                       desc;
+  logic                            advanced;
+  logic                            window_ok;
+  logic                            beats_ready;
+  logic                            beats_error;
+  logic                            step_update;
+  logic                            step_release;
+  logic                            free_beat;
+  logic                            follow;
+  logic                            followed;
+  ns_index_t                       followed_ns;
+
+  // Next state of the stepped namespace
+  logic                            new_ending;
+  logic                            new_in_sgl1;
+  logic                            new_seg_last;
+  host_addr_t                      new_next_addr;
+  seg_left_t                       new_seg_left;
+  walk_counts_t                    new_counts;
+
+  // Queue push
+  logic                            push_valid;
+  sgl_walk_entry_t                 push_entry;
+  logic                            push_room;
+
+  // List reads
+  logic            [Cfg.NumNs-1:0] need_first;
+  logic            [Cfg.NumNs-1:0] need_second;
+  logic            [Cfg.NumNs-1:0] fetch_request;
+  logic                            fetch_valid;
+  // One-hot grant is not needed beside its index
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [Cfg.NumNs-1:0] fetch_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ns_index_t                       fetch_ns;
+  logic                            fetch_second;
+  logic                            fetch_slot;
+  host_addr_t                      fetch_addr;
+  logic                            id_free;
+  id_index_t                       free_id;
+  logic                            ar_load;
+  id_index_t                       r_index;
+  ns_index_t                       r_ns;
+  logic                            r_slot;
+
+  logic                            start_take;
+  ns_index_t                       start_ns;
+  ns_index_t                       pop_ns;
+
+  // Start
+  assign start_ns = ns_index_t'(start.ns);
+  assign start_ready = !active[start_ns];
+  assign start_take = start_valid && start_ready;
+
+  always_comb begin
+    start_record.sgl1 = start.sgl1;
+    start_record.xfer_bytes = start.xfer_bytes;
+    start_record.first_len = boundary_t'(start.first_len);
+    start_record.bound = {1'b0, start.xfer_bytes[31:1]} + BoundSlack;
+  end
+
+  cbg_ram_1r1w #(
+      .Depth      (Cfg.NumNs),
+      .Width      ($bits(start_record_t)),
+      .OutputReg  (1'b0),
+      .MaxFlopBits(RamFlopBits)
+  ) u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (start_take),
+      .wr_addr(start_ns),
+      .wr_data(start_record),
+      .rd_en  (pick_valid),
+      .rd_addr(pick_ns),
+      .rd_data(start_data)
+  );
+
+  // List read requests. The second beat of the window is read as soon as the
+  // segment reaches into it, so the walk rarely waits on the host.
+  always_comb begin
+    for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
+      logic walking;
+      logic reaches_second;
+      logic [2:0] qword;
+      qword = next_addr[ns][5:3];
+      walking = active[ns] && !ending[ns] && !in_sgl1[ns] && seg_left[ns] != '0 && !exhausted[ns];
+      reaches_second = seg_left[ns] > seg_left_t'(4) ||
+          ({1'b0, qword} + {seg_left[ns][2:0], 1'b0}) > 4'd8;
+      need_first[ns] = walking && slot_state[ns][next_addr[ns][6]] == SlotEmpty;
+      need_second[ns] = walking && reaches_second && slot_state[ns][!next_addr[ns][6]] == SlotEmpty;
+      fetch_request[ns] = need_first[ns] || need_second[ns];
+    end
+  end
+
+  cbg_rr_arb #(
+      .Requesters(Cfg.NumNs),
+      .HoldGrant (1'b0)
+  ) u_fetch_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (fetch_request),
+      .hold     (1'b0),
+      .accept   (ar_load),
+      .gnt_valid(fetch_valid),
+      .gnt      (fetch_gnt),
+      .gnt_index(fetch_ns)
+  );
+
+  always_comb begin
+    id_free = 1'b0;
+    free_id = '0;
+    for (int id = int'(Ids) - 1; id >= 0; id--) begin
+      if (!id_busy[id]) begin
+        id_free = 1'b1;
+        free_id = id_index_t'(id);
+      end
+    end
+  end
+
+  assign fetch_second = !need_first[fetch_ns];
+  assign fetch_slot = next_addr[fetch_ns][6] ^ fetch_second;
+  assign fetch_addr = {next_addr[fetch_ns][HostAddrW-1:6] + (HostAddrW - 6)'(fetch_second), 6'd0};
+  assign ar_load = fetch_valid && id_free && (!ar_valid || ar_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid <= 1'b0;
+      ar       <= '0;
+    end else if (ar_load) begin
+      ar_valid <= 1'b1;
+      ar       <= '0;
+      ar.id    <= FirstId + HostIdW'(free_id);
+      ar.addr  <= fetch_addr;
+      ar.len   <= 8'd0;
+    end else if (ar_ready) begin
+      ar_valid <= 1'b0;
+    end
+  end
+
+  assign r_index = id_index_t'(r.id - FirstId);
+  assign r_ns = id_ns[r_index];
+  assign r_slot = id_slot[r_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_busy <= '0;
+      id_slot <= '0;
+      for (int id = 0; id < int'(Ids); id++) id_ns[id] <= '0;
+    end else begin
+      if (r_valid) id_busy[r_index] <= 1'b0;
+      if (ar_load) begin
+        id_busy[free_id] <= 1'b1;
+        id_ns[free_id]   <= fetch_ns;
+        id_slot[free_id] <= fetch_slot;
+      end
+    end
+  end
+
+  // Beat window, one RAM per descriptor qword so that a descriptor crossing
+  // into the second beat is read in one cycle
+  for (genvar lane = 0; lane < int'(Lanes); lane++) begin : g_lane
+    logic lane_slot;
+    if (lane == int'(Lanes) - 1) begin : g_top
+      assign lane_slot = pick_slot;
+    end else begin : g_wrap
+      assign lane_slot = pick_slot ^ (3'(lane) < pick_qword);
+    end
+
+    cbg_ram_1r1w #(
+        .Depth      (2 * Cfg.NumNs),
+        .Width      (LaneWidth),
+        .OutputReg  (1'b0),
+        .MaxFlopBits(RamFlopBits)
+    ) u_lane (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .wr_en  (r_valid),
+        .wr_addr({r_ns, r_slot}),
+        .wr_data(r.data[lane*LaneWidth+:LaneWidth]),
+        .rd_en  (pick_valid),
+        .rd_addr({pick_ns, lane_slot}),
+        .rd_data(lane_data[lane])
+    );
+  end
+
+  // Step, first stage: pick a namespace that looks ready and read its
+  // descriptor. The state it sees may be one step old, so the second stage
+  // checks again.
+  always_comb begin
+    for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
+      logic first_ok;
+      logic second_ok;
+      logic in_flight;
+      first_ok = slot_state[ns][next_addr[ns][6]] inside {SlotFull, SlotError};
+      second_ok = slot_state[ns][!next_addr[ns][6]] inside {SlotFull, SlotError};
+      in_flight = slot_state[ns][0] == SlotWait || slot_state[ns][1] == SlotWait;
+      step_request[ns] = active[ns] && 32'(queue_count[ns]) < QueueDepth;
+      if (ending[ns]) step_request[ns] = step_request[ns] && !in_flight;
+      else if (!in_sgl1[ns] && seg_left[ns] != '0 && !exhausted[ns])
+        step_request[ns] = step_request[ns] && first_ok &&
+            (next_addr[ns][5:3] != 3'd7 || second_ok);
+    end
+  end
+
+  cbg_rr_arb #(
+      .Requesters(Cfg.NumNs),
+      .HoldGrant (1'b0)
+  ) u_step_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (step_request),
+      .hold     (1'b0),
+      .accept   (pick_valid),
+      .gnt_valid(pick_valid),
+      .gnt      (pick_gnt),
+      .gnt_index(pick_ns)
+  );
+
+  assign pick_addr  = next_addr[pick_ns];
+  assign pick_qword = pick_addr[5:3];
+  assign pick_slot  = pick_addr[6];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid       <= 1'b0;
+      followed         <= 1'b0;
+      followed_ns      <= '0;
+      step_ns          <= '0;
+      step_read_addr   <= '0;
+      step_first_beat  <= SlotEmpty;
+      step_second_beat <= SlotEmpty;
+    end else begin
+      step_valid <= pick_valid;
+      followed <= follow;
+      followed_ns <= step_ns;
+      if (pick_valid) begin
+        step_ns          <= pick_ns;
+        step_read_addr   <= pick_addr;
+        step_first_beat  <= slot_state[pick_ns][pick_slot];
+        step_second_beat <= slot_state[pick_ns][!pick_slot];
+      end
+    end
+  end
+
+  // Step, second stage: the descriptor at the namespace's position now is
+  // the one read, or the one after it when the previous step moved on. A pick
+  // made while the previous step followed a segment is dropped, because the
+  // new position can look like the next descriptor of the old window.
+  always_comb begin
+    logic [HostAddrW-1:0] delta;
+    logic [2:0] read_qword;
+    logic [3:0] low_qword;
+    slot_e low_beat;
+    slot_e high_beat;
+    read_qword = step_read_addr[5:3];
+    for (int qword = 0; qword < int'(Lanes); qword++) begin
+      window[qword] = lane_data[read_qword+3'(qword)];
+    end
+    delta = next_addr[step_ns] - step_read_addr;
+    advanced = delta == HostAddrW'(16);
+    window_ok = (delta == '0 || advanced) && !(followed && followed_ns == step_ns);
+    desc = advanced ? sgl_desc_t'({window[3], window[2]}) : sgl_desc_t'({window[1], window[0]});
+    low_qword = {1'b0, read_qword} + (advanced ? 4'd2 : 4'd0);
+    low_beat = low_qword[3] ? step_second_beat : step_first_beat;
+    high_beat = (low_qword >= 4'd7) ? step_second_beat : step_first_beat;
+    beats_ready = low_beat inside {SlotFull, SlotError} && high_beat inside {SlotFull, SlotError};
+    beats_error = low_beat == SlotError || high_beat == SlotError;
+    if (in_sgl1[step_ns]) desc = start_data.sgl1;
+  end
+
+  // Byte counts: the start values on the first step of a walk, the ones the
+  // previous step wrote when it served the same namespace (the RAM read
+  // missed that write), else the RAM
+  cbg_ram_1r1w #(
+      .Depth      (Cfg.NumNs),
+      .Width      ($bits(walk_counts_t)),
+      .OutputReg  (1'b0),
+      .MaxFlopBits(RamFlopBits)
+  ) u_counts (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (step_update),
+      .wr_addr(step_ns),
+      .wr_data(new_counts),
+      .rd_en  (pick_valid),
+      .rd_addr(pick_ns),
+      .rd_data(counts_data)
+  );
+
+  always_comb begin
+    if (fresh[step_ns]) begin
+      counts.end_status = StsSuccess;
+      counts.offset = '0;
+      counts.to_boundary = start_data.first_len;
+      counts.to_end = start_data.xfer_bytes;
+      counts.budget = start_data.bound;
+    end else if (bypass_valid && bypass_ns == step_ns) begin
+      counts = bypass_counts;
+    end else begin
+      counts = counts_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_valid  <= 1'b0;
+      bypass_ns     <= '0;
+      bypass_counts <= '0;
+    end else begin
+      bypass_valid <= step_update;
+      if (step_update) begin
+        bypass_ns     <= step_ns;
+        bypass_counts <= new_counts;
+      end
+    end
+  end
+
+  assign push_room = 32'(queue_count[step_ns]) < QueueDepth;
+
+  always_comb begin
+    logic        list_desc;
+    logic        is_data;
+    logic        is_segment;
+    logic [31:0] remaining;
+    logic [31:0] boundary_offset;
+    logic        boundary_inside;
+
+    new_ending                 = ending[step_ns];
+    new_in_sgl1                = in_sgl1[step_ns];
+    new_seg_last               = seg_last[step_ns];
+    new_next_addr              = next_addr[step_ns];
+    new_seg_left               = seg_left[step_ns];
+    new_counts                 = counts;
+    step_update                = 1'b0;
+    step_release               = 1'b0;
+    push_valid                 = 1'b0;
+    free_beat                  = 1'b0;
+    follow                     = 1'b0;
+
+    push_entry                 = '0;
+    push_entry.cursor.desc     = desc;
+    push_entry.cursor.offset   = counts.offset + 32'(counts.to_boundary);
+    push_entry.cursor.next     = in_sgl1[step_ns] ? '0 : next_addr[step_ns] + HostAddrW'(16);
+    push_entry.cursor.seg_left = in_sgl1[step_ns] ? '0 : seg_left[step_ns] - 1'b1;
+    push_entry.cursor.seg_last = in_sgl1[step_ns] || seg_last[step_ns];
+
+    list_desc                  = !in_sgl1[step_ns];
+    is_data                    = desc.sgl_type == SglDataBlock || desc.sgl_type == SglBitBucket;
+    is_segment                 = desc.sgl_type == SglSegment || desc.sgl_type == SglLastSegment;
+    remaining                  = desc.length - counts.offset;
+    boundary_offset            = 32'(counts.to_boundary);
+    boundary_inside            = boundary_offset < counts.to_end && boundary_offset < remaining;
+
+    if (!step_valid || !active[step_ns] || !push_room) begin
+      // Nothing to do, or a stale pick
+    end else if (ending[step_ns]) begin
+      // The end entry goes out once every read of the walk has returned
+      if (slot_state[step_ns][0] != SlotWait && slot_state[step_ns][1] != SlotWait) begin
+        push_valid = 1'b1;
+        push_entry = '0;
+        push_entry.walk_end = 1'b1;
+        push_entry.status = counts.end_status;
+        step_release = 1'b1;
+      end
+    end else if (list_desc && seg_left[step_ns] == '0) begin
+      step_update = 1'b1;
+      new_ending = 1'b1;
+      new_counts.end_status = StsDataSglLength;
+    end else if (list_desc && counts.budget == '0) begin
+      // One descriptor over the bound ends the walk without waiting for its beat
+      step_update = 1'b1;
+      new_ending = 1'b1;
+      new_counts.end_status = StsInvalidSglCount;
+    end else if (list_desc && !(window_ok && beats_ready)) begin
+      // Window read before the beats arrived or before a segment was followed
+    end else if (list_desc && beats_error) begin
+      step_update = 1'b1;
+      new_ending = 1'b1;
+      new_counts.end_status = StsDataTransferError;
+    end else if (desc.subtype != SglSubAddress || !(is_data || is_segment) ||
+                 (desc.sgl_type == SglBitBucket && no_bucket[step_ns])) begin
+      step_update = 1'b1;
+      new_ending = 1'b1;
+      new_counts.end_status = StsSglTypeInvalid;
+    end else if (is_data && (desc.length[1:0] != '0 ||
+                             (desc.sgl_type == SglDataBlock && desc.addr[1:0] != '0))) begin
+      step_update = 1'b1;
+      new_ending = 1'b1;
+      new_counts.end_status = StsSglGranularity;
+    end else if (is_segment && (desc.addr[2:0] != '0 || desc.length[3:0] != '0 ||
+                                desc.length == '0 || (list_desc && (seg_left[step_ns] !=
+                                seg_left_t'(1) || seg_last[step_ns])))) begin
+      step_update = 1'b1;
+      new_ending = 1'b1;
+      new_counts.end_status = StsInvalidSglSegment;
+    end else if (is_segment) begin
+      step_update       = 1'b1;
+      follow            = 1'b1;
+      new_in_sgl1       = 1'b0;
+      new_next_addr     = desc.addr;
+      new_seg_left      = seg_left_t'(desc.length >> 4);
+      new_seg_last      = desc.sgl_type == SglLastSegment;
+      new_counts.offset = '0;
+      if (list_desc) new_counts.budget = counts.budget - 1'b1;
+    end else if (boundary_inside) begin
+      // Task boundary inside this descriptor. A boundary at the very end of a
+      // descriptor goes to the next one that holds bytes, so we never push a
+      // cursor whose offset equals its length.
+      step_update            = 1'b1;
+      push_valid             = 1'b1;
+      new_counts.offset      = counts.offset + boundary_offset;
+      new_counts.to_end      = counts.to_end - boundary_offset;
+      new_counts.to_boundary = ChunkBytes;
+    end else if (remaining >= counts.to_end) begin
+      step_update = 1'b1;
+      new_ending = 1'b1;
+      new_counts.end_status = StsSuccess;
+    end else begin
+      // Descriptor used up, move to the next one of the segment
+      step_update            = 1'b1;
+      new_counts.offset      = '0;
+      new_counts.to_end      = counts.to_end - remaining;
+      new_counts.to_boundary = counts.to_boundary - boundary_t'(remaining);
+      if (list_desc) begin
+        new_next_addr     = next_addr[step_ns] + HostAddrW'(16);
+        new_seg_left      = seg_left[step_ns] - 1'b1;
+        new_counts.budget = counts.budget - 1'b1;
+        free_beat         = new_next_addr[6] != next_addr[step_ns][6];
+      end else begin
+        new_in_sgl1  = 1'b0;
+        new_seg_left = '0;
+      end
+    end
+  end
+
+  // Walk state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active    <= '0;
+      ending    <= '0;
+      in_sgl1   <= '0;
+      no_bucket <= '0;
+      seg_last  <= '0;
+      fresh     <= '0;
+      exhausted <= '0;
+      for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
+        next_addr[ns] <= '0;
+        seg_left[ns]  <= '0;
+      end
+    end else begin
+      if (start_take) begin
+        active[start_ns]    <= 1'b1;
+        ending[start_ns]    <= 1'b0;
+        in_sgl1[start_ns]   <= 1'b1;
+        no_bucket[start_ns] <= start.no_bucket;
+        seg_last[start_ns]  <= 1'b0;
+        fresh[start_ns]     <= 1'b1;
+        exhausted[start_ns] <= 1'b0;
+        next_addr[start_ns] <= '0;
+        seg_left[start_ns]  <= '0;
+      end
+      if (step_release) begin
+        active[step_ns] <= 1'b0;
+        ending[step_ns] <= 1'b0;
+      end
+      if (step_update) begin
+        ending[step_ns]    <= new_ending;
+        in_sgl1[step_ns]   <= new_in_sgl1;
+        seg_last[step_ns]  <= new_seg_last;
+        fresh[step_ns]     <= 1'b0;
+        exhausted[step_ns] <= new_counts.budget == '0;
+        next_addr[step_ns] <= new_next_addr;
+        seg_left[step_ns]  <= new_seg_left;
+      end
+    end
+  end
+
+  // Window slots. A slot is emptied when the position leaves its beat, and
+  // both when a segment is followed or the walk ends.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
+        slot_state[ns][0] <= SlotEmpty;
+        slot_state[ns][1] <= SlotEmpty;
+      end
+    end else begin
+      if (free_beat) slot_state[step_ns][next_addr[step_ns][6]] <= SlotEmpty;
+      if (follow || step_release) begin
+        slot_state[step_ns][0] <= SlotEmpty;
+        slot_state[step_ns][1] <= SlotEmpty;
+      end
+      if (ar_load) slot_state[fetch_ns][fetch_slot] <= SlotWait;
+      if (r_valid) slot_state[r_ns][r_slot] <= (r.resp == 2'b00) ? SlotFull : SlotError;
+    end
+  end
+
+  // Cursor queues
+  assign pop_ns = ns_index_t'(entry_pop_ns);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
+        queue_head[ns]  <= '0;
+        queue_tail[ns]  <= '0;
+        queue_count[ns] <= '0;
+      end
+    end else begin
+      for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
+        logic ns_push;
+        logic ns_pop;
+        ns_push = push_valid && step_ns == ns_index_t'(ns);
+        ns_pop  = entry_pop && pop_ns == ns_index_t'(ns);
+        if (ns_push) queue_tail[ns] <= queue_tail[ns] + 1'b1;
+        if (ns_pop) queue_head[ns] <= queue_head[ns] + 1'b1;
+        queue_count[ns] <= queue_count[ns] + qcount_t'(ns_push) - qcount_t'(ns_pop);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ns = 0; ns < int'(Cfg.NumNs); ns++) entry_avail[ns] = queue_count[ns] != '0;
+  end
+
+  logic [EntryWidth-1:0] entry_word;
+
+  cbg_ram_1r1w #(
+      .Depth    (Cfg.NumNs * QueueDepth),
+      .Width    (EntryWidth),
+      .OutputReg(1'b0)
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (push_valid),
+      .wr_addr({step_ns, queue_tail[step_ns]}),
+      .wr_data(push_entry),
+      .rd_en  (entry_rd_en),
+      .rd_addr({ns_index_t'(entry_rd_ns), queue_head[ns_index_t'(entry_rd_ns)]}),
+      .rd_data(entry_word)
+  );
+
+  assign entry_rd_data = sgl_walk_entry_t'(entry_word);
+
+  // Idle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle <= 1'b1;
+    end else begin
+      logic queued;
+      queued = 1'b0;
+      for (int ns = 0; ns < int'(Cfg.NumNs); ns++) queued = queued | (queue_count[ns] != '0);
+      idle <= active == '0 && !start_take && id_busy == '0 && !ar_valid && !queued;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Ports
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(
+      ar
+  ))
+  else $error("list read withdrawn before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid |-> 32'(r.id - FirstId) < Ids && id_busy[r_index])
+  else $error("list beat on an ID with no read in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> r.last)
+  else $error("list read of more than one beat");
+  assert property (@(posedge clk) disable iff (!rst_n) entry_pop |-> entry_avail[pop_ns])
+  else $error("pop of an empty cursor queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_rd_en |-> entry_avail[ns_index_t'(entry_rd_ns)])
+  else $error("read of an empty cursor queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_take |-> start.first_len != '0 && start.first_len <= ChunkBytes)
+  else $error("walk started with a first task of no bytes or over a chunk");
+
+  // Queue and window accounting
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> 32'(queue_count[step_ns]) < QueueDepth)
+  else $error("push into a full cursor queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid |-> slot_state[r_ns][r_slot] == SlotWait)
+  else $error("list beat for a window slot that waits for none");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_load |-> slot_state[fetch_ns][fetch_slot] == SlotEmpty)
+  else $error("list read into a window slot in use");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follow |-> slot_state[step_ns][0] != SlotWait && slot_state[step_ns][1] != SlotWait)
+  else $error("segment followed with a list read in flight");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_release |-> slot_state[step_ns][0] != SlotWait && slot_state[step_ns][1] != SlotWait)
+  else $error("walk ended with a list read in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) !(step_release && start_take && start_ns == step_ns))
+  else $error("start and end of one walk in the same cycle");
+`endif
+
+endmodule
