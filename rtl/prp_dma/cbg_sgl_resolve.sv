@@ -15,7 +15,8 @@ module cbg_sgl_resolve
     parameter type haxi_r_t = cbg_pkg::haxi_r_t,
     parameter int unsigned Ctxs = SglCtxs,
     parameter logic [HostIdW-1:0] FirstId = SglListFirstId,
-    parameter int unsigned CtxPerNs = Ctxs / 2
+    parameter int unsigned CtxPerNs = Ctxs / 2,
+    parameter int unsigned Reserve = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,6 +42,12 @@ module cbg_sgl_resolve
   localparam int unsigned BeatW = HostAddrW - 6;
   localparam int unsigned DescCountW = $clog2(SglTaskDescBound + 1);
   localparam int unsigned FifoCountW = $clog2(3);
+  localparam int unsigned TaskBytesW = 13;
+  localparam int unsigned BufOffsetW = 12;
+  localparam int unsigned IdentifierW = 8;
+  localparam int unsigned DescBytesW = 32;
+  localparam int unsigned Slots = 2;
+  localparam int unsigned ReadCountW = $clog2(Slots + 1);
   localparam logic [DescCountW-1:0] Bound = DescCountW'(SglTaskDescBound);
 
   typedef enum logic [1:0] {
@@ -51,6 +58,12 @@ module cbg_sgl_resolve
   } ctx_state_e;
 
   typedef logic [BeatW-1:0] beat_t;
+  typedef logic [TaskBytesW-1:0] task_bytes_t;
+  typedef logic [BufOffsetW-1:0] buf_offset_t;
+  typedef logic [IdentifierW-1:0] identifier_t;
+  typedef logic [DescBytesW-1:0] desc_bytes_t;
+  typedef logic [Slots-1:0] slot_mask_t;
+  typedef logic [ReadCountW-1:0] read_count_t;
 
   // Context state as the step reads it, registered when the step is granted
   typedef struct packed {
@@ -58,15 +71,15 @@ module cbg_sgl_resolve
     ns_t                   ns;
     dma_op_e               op;
     buf_id_t               buf_id;
-    logic [12:0]           remaining;
-    logic [11:0]           buf_offset;
+    task_bytes_t           remaining;
+    buf_offset_t           buf_offset;
     logic                  fresh;
-    logic [7:0]            fresh_type;
-    logic [31:0]           fresh_offset;
+    identifier_t           fresh_type;
+    desc_bytes_t           fresh_offset;
     logic                  desc_valid;
     logic                  bucket;
     host_addr_t            addr;
-    logic [31:0]           left;
+    desc_bytes_t           left;
     host_addr_t            next;
     logic [SegLeftW-1:0]   seg_left;
     logic [DescCountW-1:0] count;
@@ -90,6 +103,9 @@ module cbg_sgl_resolve
   logic                            free_found;
   logic           [      CtxW-1:0] free_ctx;
   logic           [  NsCountW-1:0] ns_ctxs         [Cfg.NumNs];
+  logic           [  NsCountW-1:0] free_ctxs;
+  logic           [  NsCountW-1:0] free_next;
+  logic           [ Cfg.NumNs-1:0] start_allowed;
 
   // Contexts
   ctx_state_e                      ctx_state       [     Ctxs];
@@ -97,15 +113,15 @@ module cbg_sgl_resolve
   ns_t                             ctx_ns          [     Ctxs];
   dma_op_e                         ctx_op          [     Ctxs];
   buf_id_t                         ctx_buf         [     Ctxs];
-  logic           [          12:0] ctx_remaining   [     Ctxs];
-  logic           [          11:0] ctx_buf_offset  [     Ctxs];
+  task_bytes_t                     ctx_remaining   [     Ctxs];
+  buf_offset_t                     ctx_buf_offset  [     Ctxs];
   logic                            ctx_fresh       [     Ctxs];
-  logic           [           7:0] ctx_fresh_type  [     Ctxs];
-  logic           [          31:0] ctx_fresh_offset[     Ctxs];
+  identifier_t                     ctx_fresh_type  [     Ctxs];
+  desc_bytes_t                     ctx_fresh_offset[     Ctxs];
   logic                            ctx_desc_valid  [     Ctxs];
   logic                            ctx_bucket      [     Ctxs];
   host_addr_t                      ctx_addr        [     Ctxs];
-  logic           [          31:0] ctx_left        [     Ctxs];
+  desc_bytes_t                     ctx_left        [     Ctxs];
   host_addr_t                      ctx_next        [     Ctxs];
   logic           [  SegLeftW-1:0] ctx_seg_left    [     Ctxs];
   logic                            ctx_seg_last    [     Ctxs];
@@ -113,13 +129,13 @@ module cbg_sgl_resolve
 
   // List window: beat b of a list sits in slot b[0], so a descriptor that
   // straddles two beats always finds them in different slots
-  beat_t                           win_tag         [     Ctxs] [2];
-  logic           [           1:0] win_valid       [     Ctxs];
-  logic           [           1:0] win_pending     [     Ctxs];
-  logic           [           1:0] win_error       [     Ctxs];
-  logic                            win_oldest      [     Ctxs];
-  logic           [           1:0] win_reads       [     Ctxs];
-  logic           [     LineW-1:0] win_rd_data     [        2];
+  beat_t                           window_tag      [     Ctxs] [Slots];
+  slot_mask_t                      window_valid    [     Ctxs];
+  slot_mask_t                      window_pending  [     Ctxs];
+  slot_mask_t                      window_error    [     Ctxs];
+  logic                            window_oldest   [     Ctxs];
+  read_count_t                     window_reads    [     Ctxs];
+  logic           [     LineW-1:0] window_data     [    Slots];
 
   // Step
   logic           [      Ctxs-1:0] step_req;
@@ -178,12 +194,8 @@ module cbg_sgl_resolve
       .empty     (store_empty)
   );
 
-  // Start: a namespace under its cap, and any free context
-  always_comb begin
-    for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
-      start_req[ns] = head_ready[ns] && 32'(ns_ctxs[ns]) < CtxPerNs;
-    end
-  end
+  // Start: a namespace allowed by the context counts, and any free context
+  assign start_req = head_ready & start_allowed;
 
   always_comb begin
     free_found = 1'b0;
@@ -222,9 +234,21 @@ module cbg_sgl_resolve
     end
   end
 
-  // Contexts per namespace
+  // Context counts. A namespace that holds a context may take another only
+  // while more than Reserve stay free after it, so namespaces stuck on slow
+  // lists always leave contexts to the others. The rule is registered from the
+  // next counts to keep the compares out of the start arbitration.
+  assign free_next = free_ctxs - NsCountW'(start_fire) + NsCountW'(release_valid[0]) +
+      NsCountW'(release_valid[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_ctxs <= NsCountW'(Ctxs);
+    else free_ctxs <= free_next;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      start_allowed <= '1;
       for (int ns = 0; ns < int'(Cfg.NumNs); ns++) ns_ctxs[ns] <= '0;
     end else begin
       for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
@@ -235,6 +259,7 @@ module cbg_sgl_resolve
           if (release_valid[port] && ctx_ns[release_ctx[port]] == ns_t'(ns)) count = count - 1'b1;
         end
         ns_ctxs[ns] <= count;
+        start_allowed[ns] <= count == '0 || (32'(count) < CtxPerNs && 32'(free_next) > Reserve + 1);
       end
     end
   end
@@ -244,36 +269,38 @@ module cbg_sgl_resolve
     for (int c = 0; c < int'(Ctxs); c++) begin
       beat_t beat;
       logic  slot;
-      logic  here_d;
-      logic  here_e;
-      logic  valid_d;
-      logic  valid_e;
-      logic  segment_e;
+      logic  first_held;
+      logic  second_held;
+      logic  first_valid;
+      logic  second_valid;
+      logic  second_needed;
       logic  need_more;
       logic  listing;
-      logic  want_d;
-      logic  want_e;
+      logic  first_wanted;
+      logic  second_wanted;
 
       beat = ctx_next[c][HostAddrW-1:6];
       slot = beat[0];
-      valid_d = win_tag[c][slot] == beat && win_valid[c][slot];
-      valid_e = win_tag[c][!slot] == beat + 1'b1 && win_valid[c][!slot];
-      here_d = win_tag[c][slot] == beat && (win_valid[c][slot] || win_pending[c][slot]);
-      here_e = win_tag[c][!slot] == beat + 1'b1 && (win_valid[c][!slot] || win_pending[c][!slot]);
-      window_ready[c] = valid_d && (ctx_next[c][5:3] != 3'd7 || valid_e);
+      first_valid = window_tag[c][slot] == beat && window_valid[c][slot];
+      second_valid = window_tag[c][!slot] == beat + 1'b1 && window_valid[c][!slot];
+      first_held = window_tag[c][slot] == beat &&
+          (window_valid[c][slot] || window_pending[c][slot]);
+      second_held = window_tag[c][!slot] == beat + 1'b1 &&
+          (window_valid[c][!slot] || window_pending[c][!slot]);
+      window_ready[c] = first_valid && (ctx_next[c][5:3] != 3'd7 || second_valid);
 
       // The next beat holds part of the segment
-      segment_e = ctx_seg_left[c] > SegLeftW'(4) ||
+      second_needed = ctx_seg_left[c] > SegLeftW'(4) ||
           ({ctx_seg_left[c][2:0], 4'd0} + 7'(ctx_next[c][5:0])) > 7'd64;
 
       // No read once the current descriptor covers the rest of the task
       need_more = !ctx_desc_valid[c] || ctx_left[c] < 32'(ctx_remaining[c]);
       listing = ctx_state[c] == CtxRun && !ctx_fresh[c] && need_more && ctx_seg_left[c] != '0 &&
           ctx_count[c] != Bound && !in_step[c];
-      want_d = !here_d && !win_pending[c][slot];
-      want_e = here_d && segment_e && !here_e && !win_pending[c][!slot];
-      ar_req[c] = listing && (want_d || want_e);
-      ar_beat[c] = want_d ? beat : beat + 1'b1;
+      first_wanted = !first_held && !window_pending[c][slot];
+      second_wanted = first_held && second_needed && !second_held && !window_pending[c][!slot];
+      ar_req[c] = listing && (first_wanted || second_wanted);
+      ar_beat[c] = first_wanted ? beat : beat + 1'b1;
     end
   end
 
@@ -328,8 +355,8 @@ module cbg_sgl_resolve
     s0_operands.list_end = ctx_seg_left[c] == '0;
     s0_operands.at_bound = ctx_count[c] == Bound;
     s0_operands.pointer_misplaced = ctx_seg_left[c] != SegLeftW'(1) || ctx_seg_last[c];
-    s0_operands.read_error = win_error[c][slot] ||
-        (ctx_next[c][5:3] == 3'd7 && win_error[c][!slot]);
+    s0_operands.read_error = window_error[c][slot] ||
+        (ctx_next[c][5:3] == 3'd7 && window_error[c][!slot]);
   end
 
   // No other writer touches a running context between grant and step, so
@@ -362,42 +389,42 @@ module cbg_sgl_resolve
         .wr_data(r.data),
         .rd_en  (step_gnt_valid),
         .rd_addr(step_ctx),
-        .rd_data(win_rd_data[slot])
+        .rd_data(window_data[slot])
     );
   end
 
   // Step: take the next descriptor, emit a piece, or both
-  logic                     s1_error;
-  status_t                  s1_status;
-  logic                     s1_emit;
-  logic                     s1_last;
-  logic       [       12:0] s1_length;
+  logic                      s1_error;
+  status_t                   s1_status;
+  logic                      s1_emit;
+  logic                      s1_last;
+  task_bytes_t               s1_length;
   // The reserved bytes of a descriptor are not checked
   /* verilator lint_off UNUSEDSIGNAL */
-  sgl_desc_t                s1_desc;
+  sgl_desc_t                 s1_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [       31:0] s1_offset;
-  logic                     s1_segment;
-  logic                     s1_data_desc;
-  host_addr_t               s1_desc_addr;
-  logic       [2*LineW-1:0] s1_pair;
-  logic                     s1_take;
-  host_addr_t               s1_source_addr;
-  logic       [       31:0] s1_source_left;
-  logic                     s1_source_bucket;
+  desc_bytes_t               s1_offset;
+  logic                      s1_segment;
+  logic                      s1_data_desc;
+  host_addr_t                s1_desc_addr;
+  logic        [2*LineW-1:0] s1_pair;
+  logic                      s1_take;
+  host_addr_t                s1_source_addr;
+  desc_bytes_t               s1_source_left;
+  logic                      s1_source_bucket;
 
   always_comb begin
-    logic        slot;
-    logic [ 3:0] desc_type;
-    logic        bad_type;
-    logic        bad_granularity;
-    logic        bad_segment;
-    logic [12:0] room;
+    logic              slot;
+    logic        [3:0] desc_type;
+    logic              bad_type;
+    logic              bad_granularity;
+    logic              bad_segment;
+    task_bytes_t       room;
 
     slot = s1_in.next[6];
 
     // Descriptor from the window, or the cursor's own on the first step
-    s1_pair = slot ? {win_rd_data[0], win_rd_data[1]} : {win_rd_data[1], win_rd_data[0]};
+    s1_pair = slot ? {window_data[0], window_data[1]} : {window_data[1], window_data[0]};
     if (s1_in.fresh) begin
       s1_desc          = '0;
       s1_desc.sgl_type = s1_in.fresh_type[7:4];
@@ -412,7 +439,7 @@ module cbg_sgl_resolve
       s1_desc_addr = s1_desc.addr;
     end
 
-    // Descriptor checks; the position rules apply to list descriptors only
+    // Descriptor checks
     desc_type = s1_desc.sgl_type;
     s1_segment = desc_type == SglSegment || desc_type == SglLastSegment;
     s1_data_desc = desc_type == SglDataBlock;
@@ -454,8 +481,9 @@ module cbg_sgl_resolve
 
     // Piece length: the descriptor's rest, the task's rest, and for host
     // memory the rest of the 4 KiB page
-    room = 13'd4096 - {1'b0, s1_source_addr[11:0]};
-    s1_length = (s1_source_left < 32'(s1_in.remaining)) ? s1_source_left[12:0] : s1_in.remaining;
+    room = task_bytes_t'(4096) - task_bytes_t'(s1_source_addr[11:0]);
+    s1_length = (s1_source_left < desc_bytes_t'(s1_in.remaining)) ?
+        task_bytes_t'(s1_source_left) : s1_in.remaining;
     if (!s1_source_bucket && room < s1_length) s1_length = room;
     s1_last             = s1_length == s1_in.remaining;
 
@@ -523,7 +551,7 @@ module cbg_sgl_resolve
   end
 
   assign r_ctx  = CtxW'(r.id - FirstId);
-  assign r_slot = win_oldest[r_ctx];
+  assign r_slot = window_oldest[r_ctx];
 
   // Context state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -547,13 +575,13 @@ module cbg_sgl_resolve
         ctx_seg_left[c]     <= '0;
         ctx_seg_last[c]     <= 1'b0;
         ctx_count[c]        <= '0;
-        win_tag[c][0]       <= '0;
-        win_tag[c][1]       <= '0;
-        win_valid[c]        <= '0;
-        win_pending[c]      <= '0;
-        win_error[c]        <= '0;
-        win_oldest[c]       <= 1'b0;
-        win_reads[c]        <= '0;
+        window_tag[c][0]    <= '0;
+        window_tag[c][1]    <= '0;
+        window_valid[c]     <= '0;
+        window_pending[c]   <= '0;
+        window_error[c]     <= '0;
+        window_oldest[c]    <= 1'b0;
+        window_reads[c]     <= '0;
       end
     end else begin
       for (int c = 0; c < int'(Ctxs); c++) begin
@@ -583,7 +611,7 @@ module cbg_sgl_resolve
           ctx_seg_left[c] <= store_data.rec.cursor.seg_left;
           ctx_seg_last[c] <= store_data.rec.cursor.seg_last;
           ctx_count[c] <= '0;
-          win_valid[c] <= '0;
+          window_valid[c] <= '0;
         end
 
         // Step result
@@ -632,28 +660,30 @@ module cbg_sgl_resolve
         loading = ar_load && ar_gnt[c];
         slot = ar_beat_q[c][0];
         if (returning) begin
-          win_valid[c][win_oldest[c]]   <= 1'b1;
-          win_pending[c][win_oldest[c]] <= 1'b0;
-          win_error[c][win_oldest[c]]   <= r.resp != 2'b00;
+          window_valid[c][window_oldest[c]]   <= 1'b1;
+          window_pending[c][window_oldest[c]] <= 1'b0;
+          window_error[c][window_oldest[c]]   <= r.resp != 2'b00;
         end
         if (loading) begin
-          win_tag[c][slot]     <= ar_beat_q[c];
-          win_valid[c][slot]   <= 1'b0;
-          win_pending[c][slot] <= 1'b1;
-          win_error[c][slot]   <= 1'b0;
+          window_tag[c][slot]     <= ar_beat_q[c];
+          window_valid[c][slot]   <= 1'b0;
+          window_pending[c][slot] <= 1'b1;
+          window_error[c][slot]   <= 1'b0;
         end
-        win_reads[c] <= win_reads[c] + 2'(loading) - 2'(returning);
-        if (loading && (win_reads[c] == 2'd0 || (win_reads[c] == 2'd1 && returning))) begin
-          win_oldest[c] <= slot;
+        window_reads[c] <= window_reads[c] + read_count_t'(loading) - read_count_t'(returning);
+        if (loading &&
+            (window_reads[c] == '0 || (window_reads[c] == read_count_t'(1) && returning))) begin
+          window_oldest[c] <= slot;
         end else if (returning) begin
-          win_oldest[c] <= !win_oldest[c];
+          window_oldest[c] <= !window_oldest[c];
         end
       end
     end
   end
 
-  // Piece FIFOs; a last piece or error mark waits for the context's list
-  // reads, so no read is outstanding once the task can be answered
+  // Piece FIFOs. A last piece or error mark is held back until the context's
+  // list reads have returned, so no read is outstanding once the task can be
+  // answered.
   for (genvar c = 0; c < int'(Ctxs); c++) begin : g_pieces
     cbg_fifo #(
         .payload_t(sgl_piece_t),
@@ -670,7 +700,7 @@ module cbg_sgl_resolve
         .count    (fifo_count[c])
     );
 
-    assign piece_valid[c] = fifo_valid[c] && !(fifo_data[c].last && win_reads[c] != 2'd0);
+    assign piece_valid[c] = fifo_valid[c] && !(fifo_data[c].last && window_reads[c] != '0);
     assign fifo_ready[c]  = piece_valid[c] && piece_ready[c];
     assign piece[c]       = fifo_data[c];
   end
@@ -683,7 +713,7 @@ module cbg_sgl_resolve
       logic busy;
       busy = !store_empty || ar_valid || load_valid || (req_valid && req_ready);
       for (int c = 0; c < int'(Ctxs); c++) begin
-        busy = busy || ctx_state[c] != CtxIdle || win_reads[c] != 2'd0;
+        busy = busy || ctx_state[c] != CtxIdle || window_reads[c] != '0;
       end
       idle <= !busy;
     end
@@ -737,9 +767,9 @@ module cbg_sgl_resolve
   logic ar_walking;
   logic load_clean;
 
-  assign r_expected = win_reads[r_ctx] != 2'd0;
+  assign r_expected = window_reads[r_ctx] != '0;
   assign ar_walking = ctx_state[ar_gnt_index] == CtxRun;
-  assign load_clean = win_reads[load_ctx] == 2'd0;
+  assign load_clean = window_reads[load_ctx] == '0;
 
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> r_expected)
   else $error("list read data with no read pending");
@@ -771,10 +801,28 @@ module cbg_sgl_resolve
     else $error("list cursor not qword aligned");
   end
 
-  // Namespace cap
+  // Namespace cap and reserve
   for (genvar ns = 0; ns < int'(Cfg.NumNs); ns++) begin : g_cap_checks
     assert property (@(posedge clk) disable iff (!rst_n) 32'(ns_ctxs[ns]) <= CtxPerNs)
     else $error("namespace holds more contexts than its cap");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start_fire && start_gnt[ns] && ns_ctxs[ns] != '0 |-> 32'(free_ctxs) > Reserve + 1)
+    else $error("namespace took a second context out of the reserve");
+  end
+
+  logic [NsCountW-1:0] idle_ctxs;
+
+  always_comb begin
+    idle_ctxs = '0;
+    for (int c = 0; c < int'(Ctxs); c++) idle_ctxs = idle_ctxs + NsCountW'(ctx_state[c] == CtxIdle);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_ctxs == idle_ctxs)
+  else $error("free context count out of step");
+  for (genvar ns = 0; ns < int'(Cfg.NumNs); ns++) begin : g_allowed_checks
+    assert property (@(posedge clk) disable iff (!rst_n) start_allowed[ns] == (ns_ctxs[ns] == '0 ||
+        (32'(ns_ctxs[ns]) < CtxPerNs && 32'(free_ctxs) > Reserve + 1)))
+    else $error("start rule out of step with the context counts");
   end
 `endif
 

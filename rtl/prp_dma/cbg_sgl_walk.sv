@@ -1,9 +1,8 @@
-// Walk of an SGL at task creation. Every namespace has at most one walk, whose
-// position in the list is kept in a few registers, and a window of two list
-// beats in RAM that is refilled ahead of the position. One shared two-stage
-// step takes a namespace round robin, reads its current descriptor and byte
-// counts from RAM, and either pushes the cursor of the next task boundary,
-// moves to the next descriptor, follows a segment, or ends the walk.
+// Walks the SGL of a multi-chunk command at task creation and queues the
+// cursor of every task after the first, then an end entry with the walk's
+// status. Each namespace runs at most one walk and keeps its list position in
+// a few registers, with a two-beat window of the list in RAM read ahead of it.
+// A pipelined step shared by all namespaces handles one descriptor per cycle.
 module cbg_sgl_walk
   import cbg_pkg::*;
   import cbg_sgl_pkg::*;
@@ -15,7 +14,8 @@ module cbg_sgl_walk
     parameter type haxi_r_t = cbg_pkg::haxi_r_t,
     parameter logic [HostIdW-1:0] FirstId = SglWalkFirstId,
     parameter int unsigned Ids = SglWalkIds,
-    parameter int unsigned QueueDepth = 2
+    parameter int unsigned QueueDepth = 2,
+    parameter int unsigned ReserveIds = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,6 +41,9 @@ module cbg_sgl_walk
   localparam int unsigned QueueSlotWidth = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned Lanes = 8;
+  localparam int unsigned QwordW = $clog2(Lanes);
+  localparam int unsigned DescQwords = 2;
+  localparam int unsigned IdCountW = $clog2(Ids + 1);
   localparam int unsigned LaneWidth = 64;
   localparam int unsigned EntryWidth = $bits(sgl_walk_entry_t);
   localparam int unsigned BoundaryWidth = 13;
@@ -52,9 +55,11 @@ module cbg_sgl_walk
 
   typedef logic [NsWidth-1:0] ns_index_t;
   typedef logic [IdWidth-1:0] id_index_t;
-  typedef logic [CountWidth-1:0] qcount_t;
-  typedef logic [QueueSlotWidth-1:0] qslot_t;
+  typedef logic [CountWidth-1:0] queue_count_t;
+  typedef logic [QueueSlotWidth-1:0] queue_slot_t;
   typedef logic [BoundaryWidth-1:0] boundary_t;
+  typedef logic [QwordW-1:0] qword_t;
+  typedef logic [QwordW:0] qword_sum_t;
   typedef logic [SegLeftW-1:0] seg_left_t;
 
   // Start values of a walk
@@ -95,12 +100,15 @@ module cbg_sgl_walk
   slot_e                           slot_state       [Cfg.NumNs] [2];
 
   // Cursor queues
-  qslot_t                          queue_head       [Cfg.NumNs];
-  qslot_t                          queue_tail       [Cfg.NumNs];
-  qcount_t                         queue_count      [Cfg.NumNs];
+  queue_slot_t                     queue_head       [Cfg.NumNs];
+  queue_slot_t                     queue_tail       [Cfg.NumNs];
+  queue_count_t                    queue_count      [Cfg.NumNs];
 
   // Reads in flight, one per ID
   logic            [      Ids-1:0] id_busy;
+  logic            [ IdCountW-1:0] free_ids;
+  logic                            spare_ids;
+  logic            [ IdCountW-1:0] free_next_ids;
   ns_index_t                       id_ns            [      Ids];
   logic            [      Ids-1:0] id_slot;
 
@@ -113,7 +121,7 @@ module cbg_sgl_walk
   /* verilator lint_on UNUSEDSIGNAL */
   ns_index_t                       pick_ns;
   host_addr_t                      pick_addr;
-  logic            [          2:0] pick_qword;
+  qword_t                          pick_qword;
   logic                            pick_slot;
 
   // Step, second stage
@@ -176,13 +184,25 @@ module cbg_sgl_walk
   ns_index_t                       r_ns;
   logic                            r_slot;
 
+  logic                            open;
+  logic                            r_take;
+  logic                            pop_take;
   logic                            start_take;
   ns_index_t                       start_ns;
   ns_index_t                       pop_ns;
 
+  cbg_port_open u_open (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .open (open)
+  );
+
+  assign r_take = open && r_valid;
+  assign pop_take = open && entry_pop;
+
   // Start
   assign start_ns = ns_index_t'(start.ns);
-  assign start_ready = !active[start_ns];
+  assign start_ready = open && !active[start_ns];
   assign start_take = start_valid && start_ready;
 
   always_comb begin
@@ -209,19 +229,23 @@ module cbg_sgl_walk
   );
 
   // List read requests. The second beat of the window is read as soon as the
-  // segment reaches into it, so the walk rarely waits on the host.
+  // segment reaches into it, so the walk rarely waits on the host. A second
+  // read in flight needs more than ReserveIds IDs left free after it, so a
+  // few namespaces with slow lists cannot hold every ID.
   always_comb begin
     for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
-      logic walking;
-      logic reaches_second;
-      logic [2:0] qword;
+      logic   walking;
+      logic   reaches_second;
+      logic   reading;
+      qword_t qword;
       qword = next_addr[ns][5:3];
       walking = active[ns] && !ending[ns] && !in_sgl1[ns] && seg_left[ns] != '0 && !exhausted[ns];
-      reaches_second = seg_left[ns] > seg_left_t'(4) ||
-          ({1'b0, qword} + {seg_left[ns][2:0], 1'b0}) > 4'd8;
+      reading = slot_state[ns][0] == SlotWait || slot_state[ns][1] == SlotWait;
+      reaches_second = seg_left[ns] > seg_left_t'(Lanes / DescQwords) ||
+          ({1'b0, qword} + qword_sum_t'({seg_left[ns][QwordW-1:0], 1'b0})) > qword_sum_t'(Lanes);
       need_first[ns] = walking && slot_state[ns][next_addr[ns][6]] == SlotEmpty;
       need_second[ns] = walking && reaches_second && slot_state[ns][!next_addr[ns][6]] == SlotEmpty;
-      fetch_request[ns] = need_first[ns] || need_second[ns];
+      fetch_request[ns] = (need_first[ns] || need_second[ns]) && (!reading || spare_ids);
     end
   end
 
@@ -274,13 +298,19 @@ module cbg_sgl_walk
   assign r_ns = id_ns[r_index];
   assign r_slot = id_slot[r_index];
 
+  assign free_next_ids = free_ids - IdCountW'(ar_load) + IdCountW'(r_take);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      id_busy <= '0;
-      id_slot <= '0;
+      id_busy   <= '0;
+      id_slot   <= '0;
+      free_ids  <= IdCountW'(Ids);
+      spare_ids <= Ids > ReserveIds + 1;
       for (int id = 0; id < int'(Ids); id++) id_ns[id] <= '0;
     end else begin
-      if (r_valid) id_busy[r_index] <= 1'b0;
+      free_ids  <= free_next_ids;
+      spare_ids <= 32'(free_next_ids) > ReserveIds + 1;
+      if (r_take) id_busy[r_index] <= 1'b0;
       if (ar_load) begin
         id_busy[free_id] <= 1'b1;
         id_ns[free_id]   <= fetch_ns;
@@ -296,7 +326,7 @@ module cbg_sgl_walk
     if (lane == int'(Lanes) - 1) begin : g_top
       assign lane_slot = pick_slot;
     end else begin : g_wrap
-      assign lane_slot = pick_slot ^ (3'(lane) < pick_qword);
+      assign lane_slot = pick_slot ^ (qword_t'(lane) < pick_qword);
     end
 
     cbg_ram_1r1w #(
@@ -307,7 +337,7 @@ module cbg_sgl_walk
     ) u_lane (
         .clk    (clk),
         .rst_n  (rst_n),
-        .wr_en  (r_valid),
+        .wr_en  (r_take),
         .wr_addr({r_ns, r_slot}),
         .wr_data(r.data[lane*LaneWidth+:LaneWidth]),
         .rd_en  (pick_valid),
@@ -331,7 +361,7 @@ module cbg_sgl_walk
       if (ending[ns]) step_request[ns] = step_request[ns] && !in_flight;
       else if (!in_sgl1[ns] && seg_left[ns] != '0 && !exhausted[ns])
         step_request[ns] = step_request[ns] && first_ok &&
-            (next_addr[ns][5:3] != 3'd7 || second_ok);
+            (next_addr[ns][5:3] != qword_t'(Lanes - 1) || second_ok);
     end
   end
 
@@ -381,21 +411,21 @@ module cbg_sgl_walk
   // new position can look like the next descriptor of the old window.
   always_comb begin
     logic [HostAddrW-1:0] delta;
-    logic [2:0] read_qword;
-    logic [3:0] low_qword;
+    qword_t read_qword;
+    qword_sum_t low_qword;
     slot_e low_beat;
     slot_e high_beat;
     read_qword = step_read_addr[5:3];
     for (int qword = 0; qword < int'(Lanes); qword++) begin
-      window[qword] = lane_data[read_qword+3'(qword)];
+      window[qword] = lane_data[read_qword+qword_t'(qword)];
     end
     delta = next_addr[step_ns] - step_read_addr;
     advanced = delta == HostAddrW'(16);
     window_ok = (delta == '0 || advanced) && !(followed && followed_ns == step_ns);
     desc = advanced ? sgl_desc_t'({window[3], window[2]}) : sgl_desc_t'({window[1], window[0]});
-    low_qword = {1'b0, read_qword} + (advanced ? 4'd2 : 4'd0);
-    low_beat = low_qword[3] ? step_second_beat : step_first_beat;
-    high_beat = (low_qword >= 4'd7) ? step_second_beat : step_first_beat;
+    low_qword = {1'b0, read_qword} + (advanced ? qword_sum_t'(DescQwords) : '0);
+    low_beat = low_qword[QwordW] ? step_second_beat : step_first_beat;
+    high_beat = (low_qword >= qword_sum_t'(Lanes - 1)) ? step_second_beat : step_first_beat;
     beats_ready = low_beat inside {SlotFull, SlotError} && high_beat inside {SlotFull, SlotError};
     beats_error = low_beat == SlotError || high_beat == SlotError;
     if (in_sgl1[step_ns]) desc = start_data.sgl1;
@@ -623,7 +653,7 @@ module cbg_sgl_walk
         slot_state[step_ns][1] <= SlotEmpty;
       end
       if (ar_load) slot_state[fetch_ns][fetch_slot] <= SlotWait;
-      if (r_valid) slot_state[r_ns][r_slot] <= (r.resp == 2'b00) ? SlotFull : SlotError;
+      if (r_take) slot_state[r_ns][r_slot] <= (r.resp == 2'b00) ? SlotFull : SlotError;
     end
   end
 
@@ -642,10 +672,10 @@ module cbg_sgl_walk
         logic ns_push;
         logic ns_pop;
         ns_push = push_valid && step_ns == ns_index_t'(ns);
-        ns_pop  = entry_pop && pop_ns == ns_index_t'(ns);
+        ns_pop  = pop_take && pop_ns == ns_index_t'(ns);
         if (ns_push) queue_tail[ns] <= queue_tail[ns] + 1'b1;
         if (ns_pop) queue_head[ns] <= queue_head[ns] + 1'b1;
-        queue_count[ns] <= queue_count[ns] + qcount_t'(ns_push) - qcount_t'(ns_pop);
+        queue_count[ns] <= queue_count[ns] + queue_count_t'(ns_push) - queue_count_t'(ns_pop);
       end
     end
   end
@@ -692,11 +722,11 @@ module cbg_sgl_walk
   ))
   else $error("list read withdrawn before it was accepted");
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid |-> 32'(r.id - FirstId) < Ids && id_busy[r_index])
+      r_take |-> 32'(r.id - FirstId) < Ids && id_busy[r_index])
   else $error("list beat on an ID with no read in flight");
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> r.last)
+  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> r.last)
   else $error("list read of more than one beat");
-  assert property (@(posedge clk) disable iff (!rst_n) entry_pop |-> entry_avail[pop_ns])
+  assert property (@(posedge clk) disable iff (!rst_n) pop_take |-> entry_avail[pop_ns])
   else $error("pop of an empty cursor queue");
   assert property (@(posedge clk) disable iff (!rst_n)
       entry_rd_en |-> entry_avail[ns_index_t'(entry_rd_ns)])
@@ -709,7 +739,7 @@ module cbg_sgl_walk
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> 32'(queue_count[step_ns]) < QueueDepth)
   else $error("push into a full cursor queue");
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid |-> slot_state[r_ns][r_slot] == SlotWait)
+      r_take |-> slot_state[r_ns][r_slot] == SlotWait)
   else $error("list beat for a window slot that waits for none");
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_load |-> slot_state[fetch_ns][fetch_slot] == SlotEmpty)
@@ -722,6 +752,16 @@ module cbg_sgl_walk
   else $error("walk ended with a list read in flight");
   assert property (@(posedge clk) disable iff (!rst_n) !(step_release && start_take && start_ns == step_ns))
   else $error("start and end of one walk in the same cycle");
+
+  // Read IDs
+  assert property (@(posedge clk) disable iff (!rst_n) free_ids == IdCountW'($countones(~id_busy)))
+  else $error("free read ID count out of step");
+  assert property (@(posedge clk) disable iff (!rst_n) spare_ids == (32'(free_ids) > ReserveIds + 1))
+  else $error("spare read ID flag out of step");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_load && (slot_state[fetch_ns][0] == SlotWait || slot_state[fetch_ns][1] == SlotWait) |->
+      32'(free_ids) > ReserveIds + 1)
+  else $error("second list read of a namespace took a reserved ID");
 `endif
 
 endmodule

@@ -85,6 +85,8 @@ module tb_sgl_resolve;
   int list_reads = 0;
   int status_seen[int];
   longint last_done_cycle[Ns];
+  int done_per_ns[Ns];
+  int held_reads = 0;
   longint first_held_return = -1;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -382,6 +384,7 @@ module tb_sgl_resolve;
       end
       release_q[got.op==DmaToBuffer?0 : 1].push_back('{cycle + urand(1, release_delay_max), c});
       last_done_cycle[int'(got.ns)] = cycle;
+      done_per_ns[int'(got.ns)]++;
     end
   endtask
 
@@ -452,8 +455,10 @@ module tb_sgl_resolve;
           end
           latency = urand(latency_min, latency_max);
           if (slow_beat.exists(ar.addr >> 6)) latency = hold_latency;
-          if (beat_owner.exists(ar.addr >> 6) && hold_ns[beat_owner[ar.addr>>6]])
+          if (beat_owner.exists(ar.addr >> 6) && hold_ns[beat_owner[ar.addr>>6]]) begin
             latency = hold_latency;
+            held_reads++;
+          end
           due = cycle + latency;
           if (host_q[c].size() != 0 && host_q[c][$].due >= due) due = host_q[c][$].due + 1;
           host_q[c].push_back('{ar.addr, due});
@@ -940,6 +945,67 @@ module tb_sgl_resolve;
     end
   endtask
 
+  // Two namespaces whose list reads are held, with eight tasks each, must leave
+  // contexts to the others, whose tasks end before the first held read returns
+  task automatic test_isolation_two();
+    int held_a;
+    int held_b;
+    int others;
+    longint start;
+    longint others_done;
+    held_a = urand(0, Ns - 1);
+    do held_b = urand(0, Ns - 1); while (held_b == held_a);
+    hold_ns[held_a] = 1'b1;
+    hold_ns[held_b] = 1'b1;
+    hold_latency = 20000;
+    bucket_pct = 15;
+    start = cycle;
+    for (int k = 0; k < 8; k++) begin
+      sgl_cursor_t cursor;
+      int length;
+      length = random_length();
+      make_task(held_a, DmaToHost, length, CursorSgl1Segment, 1'b0, MutNone, cursor);
+      enqueue(held_a, DmaToHost, length, 0, cursor);
+      length = random_length();
+      make_task(held_b, DmaToHost, length, CursorSgl1Segment, 1'b0, MutNone, cursor);
+      enqueue(held_b, DmaToHost, length, 0, cursor);
+    end
+    for (int k = 0; k < 80; k++) begin
+      int ns;
+      do ns = urand(0, Ns - 1); while (ns == held_a || ns == held_b);
+      random_task(ns, random_op(), 1'b0, MutNone);
+    end
+
+    // Other namespaces first, bounded by the held latency
+    others = 0;
+    while (others < 80 && cycle - start < 2 * hold_latency) begin
+      @(posedge clk);
+      others = 0;
+      for (int ns = 0; ns < int'(Ns); ns++) begin
+        if (ns != held_a && ns != held_b) others += done_per_ns[ns];
+      end
+    end
+    others_done = 0;
+    for (int ns = 0; ns < int'(Ns); ns++) begin
+      if (ns != held_a && ns != held_b && last_done_cycle[ns] > others_done)
+        others_done = last_done_cycle[ns];
+    end
+    $display(
+        "isolation_two: held ns %0d and %0d, first held list read returned at cycle %0d, %0d other tasks done by %0d",
+        held_a, held_b, first_held_return, others, others_done);
+    if (others < 80 || held_reads == 0 ||
+        (first_held_return >= 0 && others_done >= first_held_return) ||
+        others_done - start >= hold_latency) begin
+      $error("other namespaces waited for the held list reads");
+      errors++;
+    end
+
+    // Held lists answer at the usual latency from here on
+    hold_ns[held_a] = 1'b0;
+    hold_ns[held_b] = 1'b0;
+    wait_done(400000);
+  endtask
+
   // A namespace whose pieces are not taken holds exactly its cap of contexts
   task automatic test_cap();
     int capped;
@@ -1160,6 +1226,7 @@ module tb_sgl_resolve;
       hold_ns[ns] = 1'b0;
       block_ns[ns] = 1'b0;
       last_done_cycle[ns] = 0;
+      done_per_ns[ns] = 0;
     end
     model_clear();
     rst_n = 1'b0;
@@ -1175,6 +1242,7 @@ module tb_sgl_resolve;
       "axi_errors": test_axi_errors(150);
       "bound": test_bound();
       "isolation": test_isolation();
+      "isolation_two": test_isolation_two();
       "cap": test_cap();
       "error_drain": test_error_drain(40);
       "reset": test_reset();

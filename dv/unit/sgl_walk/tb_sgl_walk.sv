@@ -102,6 +102,9 @@ module tb_sgl_walk;
   int unsigned latency_max;
   int slow_ns;
   int unsigned slow_latency;
+  bit slow_set[Ns];
+  longint unsigned slow_first_return;
+  int unsigned slow_reads;
 
   // Walks waiting, started and finished per namespace
   Walk pending[Ns][$];
@@ -603,7 +606,7 @@ module tb_sgl_walk;
   // Reads of a slow namespace, and in early_mode every beat but the first of
   // the walk's first segment, take slow_latency cycles
   function automatic int unsigned read_latency(int unsigned ns, longint unsigned addr);
-    if (int'(ns) == slow_ns) return slow_latency;
+    if (int'(ns) == slow_ns || (ns < Ns && slow_set[ns])) return slow_latency;
     if (early_mode && ns < Ns && current[ns] != null && current[ns].seg_base.size() != 0 &&
         (addr >> 6) != (current[ns].seg_base[0] >> 6))
       return slow_latency;
@@ -638,6 +641,7 @@ module tb_sgl_walk;
           slow_issued.push_back(slow_issue[host_reads[0].id]);
           slow_returned.push_back(cycle);
         end
+        if (ns < Ns && slow_set[ns] && slow_first_return == 0) slow_first_return = cycle;
         host_reads.delete(0);
       end
 
@@ -677,6 +681,7 @@ module tb_sgl_walk;
           errors++;
         end
         if (int'(ns) == slow_ns) slow_issue[ar.id] = cycle;
+        if (ns < Ns && slow_set[ns]) slow_reads++;
         host_reads.push_back(read);
         reads_total++;
       end
@@ -981,6 +986,61 @@ module tb_sgl_walk;
     end
   endtask
 
+  // Four namespaces whose list reads are held for thousands of cycles start
+  // first and ask for two reads each. Walks of the other namespaces must still
+  // get read IDs and end before the first held read returns.
+  task automatic test_slow_four();
+    longint unsigned others_end;
+    longint unsigned begin_cycle;
+    int others;
+    slow_latency = 20000;
+    begin_cycle  = cycle;
+    for (int ns = 0; ns < 4; ns++) begin
+      Walk walk;
+      sgl_desc_t data[$];
+      longint unsigned addrs[$];
+      bit pointer[$];
+      int unsigned segment_of[$];
+      slow_set[ns] = 1;
+      walk = new_walk(ns, 2);
+      for (int d = 0; d < 12; d++) data.push_back(make_desc(SglDataBlock, 64'h6000, 4096));
+      build_list(walk, data, 12, 1, 1, 0, addrs, pointer, segment_of);
+      pending[ns].push_back(walk);
+    end
+    driver_on = 1;
+    repeat (200) @(posedge clk);
+    for (int k = 0; k < 48; k++) begin
+      int unsigned ns;
+      ns = $urandom_range(4, Ns - 1);
+      pending[ns].push_back(random_walk(ns));
+    end
+    others = 48;
+    while (others != 0 && cycle - begin_cycle < 2 * slow_latency) begin
+      @(posedge clk);
+      others = 0;
+      for (int ns = 4; ns < int'(Ns); ns++) begin
+        others += pending[ns].size();
+        if (current[ns] != null) others++;
+      end
+      if (driving != null && driving.ns >= 4) others++;
+    end
+    others_end = 0;
+    foreach (finished[i]) begin
+      if (finished[i].ns >= 4 && finished[i].end_cycle > others_end)
+        others_end = finished[i].end_cycle;
+    end
+    $display(
+        "slow_four: %0d held reads, other walks ended by cycle %0d, first held read returned at %0d",
+        slow_reads, others_end, slow_first_return);
+    if (others != 0 || slow_reads < 4 || (slow_first_return != 0 && others_end >= slow_first_return)
+        || others_end - begin_cycle >= slow_latency) begin
+      $error("walks of other namespaces waited for the held list reads");
+      errors++;
+    end
+    for (int ns = 0; ns < 4; ns++) slow_set[ns] = 0;
+    run_walks();
+  endtask
+
   // A fault on the first descriptor while the later beats of the segment are
   // held by the host: the end entry must wait for them
   task automatic test_early_end();
@@ -1037,10 +1097,14 @@ module tb_sgl_walk;
         pending[ns].delete();
         current[ns] = null;
       end
-      repeat (3) @(posedge clk);
-      if (idle !== 1'b1 || entry_avail !== '0 || ar_valid !== 1'b0) begin
-        $error("outputs not at rest in reset");
-        errors++;
+      repeat (3) begin
+        @(posedge clk);
+        start.ns = ns_t'($urandom_range(0, Ns - 1));
+        #0;
+        if (idle !== 1'b1 || entry_avail !== '0 || ar_valid !== 1'b0 || start_ready !== 1'b0) begin
+          $error("outputs not at rest in reset");
+          errors++;
+        end
       end
 
       walk = random_walk($urandom_range(0, 15));
@@ -1051,11 +1115,19 @@ module tb_sgl_walk;
       rst_n = 1'b1;
       start_valid = 1'b1;
       start = walk.start;
+      // The port opens at the first edge after reset, so the start is taken at
+      // the second
+      #0;
+      if (start_ready !== 1'b0) begin
+        $error("start ready before the first clock edge after reset");
+        errors++;
+      end
       @(posedge clk);
       @(posedge clk);
-      if (walk.start_cycle != release_cycle + 1) begin
-        $error("start after reset taken at cycle %0d, not in the first cycle %0d",
-               walk.start_cycle, release_cycle + 1);
+      @(posedge clk);
+      if (walk.start_cycle != release_cycle + 2) begin
+        $error("start after reset taken at cycle %0d, expected in the second cycle %0d",
+               walk.start_cycle, release_cycle + 2);
         errors++;
       end
       run_walks();
@@ -1180,7 +1252,12 @@ module tb_sgl_walk;
     start_valid = 1'b0;
     start = '0;
     default_host();
-    for (int ns = 0; ns < int'(Ns); ns++) current[ns] = null;
+    slow_first_return = 0;
+    slow_reads = 0;
+    for (int ns = 0; ns < int'(Ns); ns++) begin
+      current[ns]  = null;
+      slow_set[ns] = 0;
+    end
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1193,6 +1270,7 @@ module tb_sgl_walk;
       "many_ns": test_many_ns(0);
       "slow_ns": test_many_ns(1);
       "early_end": test_early_end();
+      "slow_four": test_slow_four();
       "reset": test_reset();
       "throughput": test_throughput();
       default: $fatal(1, "unknown test %s", test_name);
