@@ -621,14 +621,22 @@ def known_failures(root):
     return known
 
 
-def pick_test(root, unit, words):
-    unit_dir = root / "dv" / "unit" / unit
+def own_testbench(root, relative):
+    """The unit testbench whose file list names this RTL file itself."""
+    for files in sorted((root / "dv" / "unit").glob("*/files.f")):
+        if relative in files.read_text().split():
+            return files.parent.name
+    return None
+
+
+def pick_test(root, unit, words, testbench=None):
+    testbench = testbench or unit
+    unit_dir = root / "dv" / "unit" / testbench
     tests = []
-    testbench = unit
     known = known_failures(root)
     if (unit_dir / "files.f").is_file():
         tests = [
-            test for test in read_tests(unit_dir / "tests.txt") if (unit, test[0]) not in known
+            test for test in read_tests(unit_dir / "tests.txt") if (testbench, test[0]) not in known
         ]
     if not tests:
         testbench = "top"
@@ -674,6 +682,8 @@ def main():
     parser.add_argument("--units", nargs="*", default=UNITS)
     parser.add_argument("--root", default=".")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--files", nargs="*", help="draw only from these RTL files, each tested "
+                        "by the unit testbench that lists it, if there is one")
     args = parser.parse_args()
 
     root = Path(args.root)
@@ -687,6 +697,11 @@ def main():
         if not (root / "rtl" / unit).is_dir():
             sys.exit(f"draw: rtl/{unit} does not exist")
         pool += [c for c in candidates(root, unit) if (c["file"], c["old"]) not in taken]
+    if args.files is not None:
+        missing = [name for name in args.files if not (root / name).is_file()]
+        if missing:
+            sys.exit(f"draw: {' '.join(missing)} not found")
+        pool = [c for c in pool if c["file"] in args.files]
 
     if args.list:
         for candidate in pool:
@@ -724,7 +739,8 @@ def main():
         keys = [f"{index}" for index in range(len(candidate["sites"]))]
         choice = int(shuffle(keys, f"{args.seed}-{identifier}", 1)[0])
         operator, column, new_text = candidate["sites"][choice]
-        testbench, test, seed = pick_test(root, candidate["unit"], candidate["words"])
+        own = own_testbench(root, candidate["file"]) if args.files is not None else None
+        testbench, test, seed = pick_test(root, candidate["unit"], candidate["words"], own)
         rows.append(
             [
                 identifier,
@@ -747,7 +763,8 @@ def main():
     if not table.is_file() or not table.read_text().strip():
         table.write_text("\t".join(COLUMNS) + "\n")
     with table.open("a") as handle:
-        handle.write(f"# seed {args.seed}, {len(rows)} rows over {' '.join(args.units)}\n")
+        over = " ".join(args.files) if args.files is not None else " ".join(args.units)
+        handle.write(f"# seed {args.seed}, {len(rows)} rows over {over}\n")
         for row in rows:
             handle.write("\t".join(row) + "\n")
     print(f"draw: {len(rows)} rows added to {table}")
