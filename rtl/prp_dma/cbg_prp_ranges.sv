@@ -92,6 +92,8 @@ module cbg_prp_ranges
 
   logic                                ar_turn;
   logic                                ar_pick_check;
+  logic                                ar_held;
+  logic                                ar_held_check;
 
   // ---------------------------------------------------------------------------
   // Checker
@@ -422,14 +424,24 @@ module cbg_prp_ranges
   // Read address
   // ---------------------------------------------------------------------------
 
-  // Alternate when both engines have a read, and keep a split pair together
-  assign ar_pick_check = chk_ar_valid && !fetch_second && (!fetch_ar_valid || ar_turn);
+  // Alternate when both engines have a read, and keep a split pair together.
+  // A read that waits for ARREADY keeps its engine, because the other engine
+  // may raise its own read meanwhile.
+  assign ar_pick_check = ar_held ? ar_held_check :
+      chk_ar_valid && !fetch_second && (!fetch_ar_valid || ar_turn);
   assign range_ar_valid = chk_ar_valid || fetch_ar_valid;
   assign range_ar = ar_pick_check ? chk_ar : fetch_ar;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ar_turn <= 1'b0;
-    else if (range_ar_valid && range_ar_ready) ar_turn <= !ar_pick_check;
+    if (!rst_n) begin
+      ar_turn       <= 1'b0;
+      ar_held       <= 1'b0;
+      ar_held_check <= 1'b0;
+    end else begin
+      if (range_ar_valid && range_ar_ready) ar_turn <= !ar_pick_check;
+      ar_held       <= range_ar_valid && !range_ar_ready;
+      ar_held_check <= ar_pick_check;
+    end
   end
 
   assign busy = chk_state != ChkIdle || req_count != '0 || ctx_count != '0 || fetch_second;
@@ -443,8 +455,10 @@ module cbg_prp_ranges
   assert property (@(posedge clk) disable iff (!rst_n) !chk_beat_in || chk_state != ChkIdle)
   else $error("list check beat while idle");
   assert property (@(posedge clk) disable iff (!rst_n)
-      range_ar_valid && !range_ar_ready |=> range_ar_valid)
-  else $error("range read dropped before it was taken");
+      range_ar_valid && !range_ar_ready |=> range_ar_valid && $stable(
+      range_ar
+  ))
+  else $error("range read dropped or changed before it was taken");
 `endif
 
 endmodule
