@@ -559,8 +559,13 @@ affected, and firmware's admin data moves keep using PRPs.
 
    * - Command
      - PSDT
-   * - Read, Write, Dataset Management
+   * - Read, Write
      - 00b PRPs, 01b and 10b SGL. 11b fails with Invalid Field in Command.
+   * - Dataset Management
+     - 00b PRPs. 01b and 10b pass the checks of SGL1 at fetch, and the
+       command then completes with Invalid Field in Command and no effect,
+       because range lists over SGL are not built in this revision. 11b
+       fails with Invalid Field in Command.
    * - Flush, Write Zeroes
      - 00b, 01b and 10b are accepted and DPTR is ignored. 11b fails with
        Invalid Field in Command.
@@ -636,6 +641,13 @@ or a Bit Bucket, holds no Segment or Last Segment descriptor.
      - 0/04h
      - Data Transfer Error
 
+When the next descriptor a walk needs breaks several rules, the status is
+the first of: the list has ended before the transfer (Data SGL Length Invalid),
+the bound is reached (Invalid Number of SGL Descriptors), the beat holding the
+descriptor had an AXI error (Data Transfer Error), then the type, granularity
+and segment rules in the order of the table. An AXI error on a beat that holds
+no descriptor the walk needs is ignored.
+
 Where an error is found
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -647,15 +659,19 @@ depends on where it is found.
   or Bit Bucket shorter than the transfer. A command that fails here completes
   at once and has no effect.
 - When the command is split into chunk tasks, the block walks the list to find
-  where each task's data starts. A command of one chunk needs no walk. An
-  error found by this walk ends the command: the tasks created before the
-  error run to completion, no further task is created, and the command reports
-  the error (or the status of one of its failed tasks, as for any command with
-  several failures).
+  where each task's data starts, and on to the descriptor that holds the
+  transfer's last byte. A command of one chunk needs no walk. An error found
+  by this walk ends the command: the tasks created before the error run to
+  completion, no further task is created, and the command reports the error
+  (or the status of one of its failed tasks, as for any command with several
+  failures). An error in the last chunk's bytes is found after every task was
+  created, so all of them run.
 - When a task moves its data, the block reads the list again from the task's
   start to find its host pieces. An error found now fails that task with the
   error's status, as a host error on a PRP list does. The command's other
-  tasks run to completion.
+  tasks run to completion. For a command of several chunks this finds only
+  errors that the first walk did not meet, such as a list read error or a
+  list the host changed.
 
 So an error past SGL1 can leave part of a write in place, just as a host error
 on a PRP list can.

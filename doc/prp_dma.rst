@@ -126,6 +126,127 @@ of its last burst. W beats can run ahead of their AW.
 Admin moves (admin_dma) take the reserved buffer and the firmware's PRP1 and PRP2, one at
 a time, and answer on admin_dma_rsp.
 
+SGL addressing
+--------------
+
+With the configuration's ``Sgl`` field set to 1 the unit also moves the data
+of commands whose DPTR holds a scatter-gather list. The rules the host sees are
+in the interface specification, section "SGL addressing". With ``Sgl`` at 0
+none of the blocks below is built and the unit is exactly the PRP design above.
+
+A PRP task finds its host pages by arithmetic on PRP1, PRP2 and its offset in
+the transfer. An SGL task cannot, because where chunk k starts in the list
+depends on every descriptor before it. So each list is walked twice. At task
+creation the walker finds where every task's data starts and stores that
+position (the cursor) in the task record. At each DMA request the resolver
+reads the list again from the task's cursor and turns it into host pieces,
+which two SGL engines move. The released PRP engines stay as they are and keep
+serving PRP tasks and admin moves.
+
+=====================  ================================================================
+Module                 Job
+=====================  ================================================================
+cbg_sgl_walk           walk at task creation, cursor queue per namespace
+cbg_sgl_resolve        walk at DMA time, task contexts with piece FIFOs
+cbg_sgl_host_read      host pieces into buffer lines, one read ID per context
+cbg_sgl_host_write     buffer lines (or zeros) out to host pieces, Bit Buckets skipped
+cbg_prp_write_merge    PRP and SGL write engines onto the one host write channel
+=====================  ================================================================
+
+Cursors
+~~~~~~~
+
+A cursor names the descriptor that holds the task's first byte, how many of its
+bytes come before the task, and where the rest of its segment lies (the address
+of the next descriptor, how many descriptors the segment still holds and
+whether it is the last segment). The first task's cursor is SGL1 itself, so a
+command of one chunk needs no walk at task creation. A cursor may also stand on
+a Segment or Last Segment descriptor that is still to be followed, or on a Data
+Block whose bytes are all used, and the reader then moves on. The record of an
+SGL task holds its namespace, length, first buffer line and cursor, and takes
+the place of the PRP fields in the same record RAM, which is wider when SGL is
+built.
+
+Walk at task creation
+~~~~~~~~~~~~~~~~~~~~~
+
+When a command of more than one chunk reaches the head of its namespace queue,
+the splitter starts its walk. The walker keeps a small window of list beats and
+a cursor queue for each namespace. It steps one descriptor per cycle through a
+pipeline shared by all namespaces, in round robin among the namespaces that
+have a descriptor in their window and room in their queue. Each time the bytes
+walked reach the start of the next task (the first task's length, then every
+4,096 bytes) it pushes that task's cursor. After the last task's cursor it
+pushes an end entry, or in place of a cursor an end entry with the error that
+stopped the walk. The end entry waits until every list read of the walk has
+returned.
+
+The splitter reads the head entry of the namespace it is serving in one cycle
+and creates the task with it in the next, so an SGL command creates a task
+every second cycle. A namespace whose next entry is not there is parked with
+its progress, as for a lack of tags or buffers, and the splitter serves the
+other namespaces. cmd_split is offered after the end entry, with the number of
+tasks created and the entry's status.
+
+Each namespace has at most one walk. List beats are read whole and aligned,
+and several namespaces' reads are in flight at once on the walker's eight IDs.
+A namespace may have a second read in flight only while two IDs stay free
+after it, so it takes six namespaces with slow lists to hold every ID.
+
+Walk at DMA time
+~~~~~~~~~~~~~~~~
+
+cbg_prp_resolve reads the task record as for a PRP task and hands an SGL
+record to the resolver. The resolver keeps waiting requests in a store with
+room for one request per tag, in arrival order per namespace, and starts a
+request on one of its eight contexts. A namespace that holds no context may
+take any free one. A namespace that already holds some may take another only
+while two stay free after it, and never more than four. So two namespaces with
+slow lists hold at most five contexts between them, and a request of a third
+namespace never waits for their list reads.
+
+A context reads the list from the cursor with a window of two beats and its own
+read ID, and emits the task's pieces in buffer order into its piece FIFO. A
+piece is a run of host bytes inside one 4 KiB host page, with its offset in the
+chunk buffer, or a run of Bit Bucket bytes. An error ends the stream with an
+error mark, which waits until every list read of the context has returned. The
+context then waits until the engine that took its last piece has answered the
+task.
+
+Data movement
+~~~~~~~~~~~~~
+
+The SGL read engine takes DmaToBuffer pieces from any context with one ready
+and issues one burst per piece on the context's data ID, so all beats of a
+task return in order. It keeps the queue of each ID's pieces, shifts each
+piece's bytes to their place in the buffer line and writes a line once all of
+its 64 bytes are there, since the buffer macros have no write mask. After an
+error mark it waits for every beat already issued on the ID, drops the partly
+built line and only then answers, so the next task on that ID starts clean.
+
+The SGL write engine takes DmaToHost and DmaZeroHost pieces. At every burst
+boundary it may switch to any context with a piece ready, so one context
+waiting for its list never holds the others. Each piece is one burst on the
+context's write ID, with the bytes moved from their buffer lanes to the host
+lanes and the strobes set to exactly the piece. Bit Bucket pieces are dropped
+with no burst. A task is answered once its last piece is taken and every
+write response of its bursts has returned, so a task that lies wholly in Bit
+Buckets is answered at once. Tasks of different contexts are answered in the
+order they finish.
+
+The write merge takes bursts from the PRP and the SGL write engines in round
+robin and records the order of their write data when it first offers the
+address, so write data never waits for the host's AWREADY.
+
+=================  ============================================================
+AXI IDs            Use when SGL is built
+=================  ============================================================
+reads 80 to 87     walker list reads
+reads 88 to 95     resolver list reads, one per context
+reads 96 to 103    SGL task data, one per context
+writes 16 to 23    SGL task data, one per context
+=================  ============================================================
+
 Reset
 -----
 

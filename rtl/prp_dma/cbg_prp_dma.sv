@@ -2,9 +2,13 @@
 // are split into chunk tasks per namespace, each task keeps a record of where
 // its data sits in the command's transfer, and the DMA requests of the
 // sequencer turn that record into host page pieces that the read and write
-// engines move. Admin data moves share the same engines.
+// engines move. Admin data moves share the same engines. With SGL built, an
+// SGL task's record holds a cursor into its list instead, and the SGL blocks
+// walk the list at task creation and at DMA time and move its pieces beside
+// the PRP engines.
 module cbg_prp_dma
   import cbg_pkg::*;
+  import cbg_sgl_pkg::*;
 #(
     parameter cbg_cfg_t Cfg = CbgCfgFull,
     parameter type cmd_t = cbg_pkg::cmd_t,
@@ -87,12 +91,17 @@ module cbg_prp_dma
     output logic dma_idle
 );
 
-  localparam int unsigned RecordWidth = 192;
+  localparam int unsigned PrpRecordWidth = 192;
+  localparam int unsigned SglRecordWidth = $bits(sgl_record_t);
+  // An SGL record is flagged in a bit above the larger of the two forms
+  localparam int unsigned RecordWidth = (Cfg.Sgl == 0) ? PrpRecordWidth :
+      1 + ((SglRecordWidth > PrpRecordWidth) ? SglRecordWidth : PrpRecordWidth);
   localparam int unsigned ListReads = 8;
   localparam logic [HostIdW-2:0] ListFirstId = 7'(Cfg.HostReads);
   localparam logic [HostIdW-2:0] RangeReadId = '1;
   localparam logic [HostIdW-2:0] RangeCheckId = RangeReadId - 1'b1;
-  localparam int unsigned Sources = 3;
+  localparam int unsigned Sources = (Cfg.Sgl == 0) ? 3 : 6;
+  localparam int unsigned DoneSources = (Cfg.Sgl == 0) ? 3 : 5;
 
   typedef struct packed {
     logic        admin;
@@ -112,60 +121,99 @@ module cbg_prp_dma
     status_t status;
   } done_t;
 
-  logic                       record_valid;
-  tag_t                       record_tag;
-  logic     [RecordWidth-1:0] record;
-  logic                       split_idle;
-  logic                       resolve_idle;
-  logic                       read_idle;
-  logic                       write_idle;
+  logic                                      record_valid;
+  tag_t                                      record_tag;
+  logic            [        RecordWidth-1:0] record;
+  logic                                      split_idle;
+  logic                                      resolve_idle;
+  logic                                      read_idle;
+  logic                                      write_idle;
 
-  // Read address sources: task reads, list entries, range lists
-  logic     [    Sources-1:0] ar_req;
-  logic     [    Sources-1:0] ar_gnt;
-  logic                       ar_gnt_valid;
+  // Read address sources: task reads, list entries, range lists, and with
+  // SGL the walker, the SGL resolver and SGL task reads
+  logic            [            Sources-1:0] ar_req;
+  logic            [            Sources-1:0] ar_gnt;
+  logic                                      ar_gnt_valid;
   // Sources are selected by the one-hot grant
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [            1:0] ar_gnt_index;
+  logic            [    $clog2(Sources)-1:0] ar_gnt_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  haxi_ar_t                   ar_source         [Sources];
-  logic                       range_ar_valid;
-  haxi_ar_t                   range_ar;
-  logic                       list_ar_valid;
-  haxi_ar_t                   list_ar;
-  logic                       data_ar_valid;
-  haxi_ar_t                   data_ar;
-  logic                       data_r_ready;
-  logic                       to_data;
-  logic                       to_range;
+  haxi_ar_t                                  ar_source           [    Sources];
+  logic                                      range_ar_valid;
+  haxi_ar_t                                  range_ar;
+  logic                                      list_ar_valid;
+  haxi_ar_t                                  list_ar;
+  logic                                      data_ar_valid;
+  haxi_ar_t                                  data_ar;
+  logic                                      data_r_ready;
+  logic                                      to_data;
+  logic                                      to_range;
 
-  logic                       read_desc_valid;
-  logic                       read_desc_ready;
-  desc_t                      read_desc;
-  logic                       write_desc_valid;
-  logic                       write_desc_ready;
-  desc_t                      write_desc;
+  logic                                      read_desc_valid;
+  logic                                      read_desc_ready;
+  desc_t                                     read_desc;
+  logic                                      write_desc_valid;
+  logic                                      write_desc_ready;
+  desc_t                                     write_desc;
 
-  // Completions: resolver errors, reads, writes
-  logic     [    Sources-1:0] done_req;
-  logic     [    Sources-1:0] done_gnt;
-  logic                       done_gnt_valid;
+  // Completions: resolver errors, reads, writes, and with SGL the SGL reads
+  // and writes
+  logic            [        DoneSources-1:0] done_req;
+  logic            [        DoneSources-1:0] done_gnt;
+  logic                                      done_gnt_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [            1:0] done_gnt_index;
+  logic            [$clog2(DoneSources)-1:0] done_gnt_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  done_t                      done_source       [Sources];
-  done_t                      done_pick;
-  logic                       done_accept;
-  logic                       rsp_fifo_ready;
-  dma_rsp_t                   rsp_fifo_in;
-  logic     [            1:0] rsp_count;
-  logic                       admin_busy;
-  logic                       admin_take;
-  logic                       admin_ready_raw;
-  logic                       running;
-  logic                       r_valid;
-  logic                       resolve_req_ready;
-  logic                       write_b_ready;
+  done_t                                     done_source         [DoneSources];
+  done_t                                     done_pick;
+  logic                                      done_accept;
+  logic                                      rsp_fifo_ready;
+  dma_rsp_t                                  rsp_fifo_in;
+  logic            [                    1:0] rsp_count;
+  logic                                      admin_busy;
+  logic                                      admin_take;
+  logic                                      admin_ready_raw;
+  logic                                      running;
+  logic                                      r_valid;
+  logic                                      resolve_req_ready;
+
+  // PRP engines' chunk buffer and host write channels
+  logic                                      prp_cb_wr_valid;
+  logic                                      prp_cb_wr_ready;
+  cb_wr_req_t                                prp_cb_wr;
+  logic                                      prp_cb_rd_valid;
+  logic                                      prp_cb_rd_ready;
+  cb_rd_req_t                                prp_cb_rd;
+  logic                                      prp_cb_rd_rsp_valid;
+  logic                                      prp_aw_valid;
+  logic                                      prp_aw_ready;
+  haxi_aw_t                                  prp_aw;
+  logic                                      prp_w_valid;
+  logic                                      prp_w_ready;
+  haxi_w_t                                   prp_w;
+  logic                                      prp_b_valid;
+  logic                                      prp_b_ready;
+  haxi_b_t                                   prp_b;
+
+  // SGL walk and requests, read only with Cfg.Sgl set
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      walk_start_valid;
+  sgl_walk_start_t                           walk_start;
+  logic                                      walk_entry_rd_en;
+  ns_t                                       walk_entry_rd_ns;
+  logic                                      walk_entry_pop;
+  ns_t                                       walk_entry_pop_ns;
+  logic                                      sgl_req_valid;
+  sgl_req_t                                  sgl_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                      walk_start_ready;
+  logic            [          Cfg.NumNs-1:0] walk_entry_avail;
+  sgl_walk_entry_t                           walk_entry_rd_data;
+  logic                                      sgl_req_ready;
+  logic                                      to_sgl;
+  logic                                      to_sgl_data;
+  logic                                      sgl_data_r_ready;
+  logic                                      sgl_idle;
 
   // Inputs ignored until after reset
   cbg_port_open u_running (
@@ -188,38 +236,47 @@ module cbg_prp_dma
       .RangeReadId (RangeReadId),
       .RangeCheckId(RangeCheckId)
   ) u_split (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ns_cfg         (ns_cfg),
-      .cmd_valid      (cmd_valid),
-      .cmd_ready      (cmd_ready),
-      .cmd            (cmd),
-      .cmd_ns_ready   (cmd_ns_ready),
-      .cmd_split_valid(cmd_split_valid),
-      .cmd_split_ready(cmd_split_ready),
-      .cmd_split      (cmd_split),
-      .tag_ns_ok      (tag_ns_ok),
-      .tag_alloc_valid(tag_alloc_valid),
-      .tag_alloc_ns   (tag_alloc_ns),
-      .tag_alloc_ready(tag_alloc_ready),
-      .tag_alloc_tag  (tag_alloc_tag),
-      .buf_ns_ok      (buf_ns_ok),
-      .buf_alloc_valid(buf_alloc_valid),
-      .buf_alloc_ns   (buf_alloc_ns),
-      .buf_alloc_ready(buf_alloc_ready),
-      .buf_alloc_id   (buf_alloc_id),
-      .task_new_valid (task_new_valid),
-      .task_new_ready (task_new_ready),
-      .task_new       (task_new),
-      .record_valid   (record_valid),
-      .record_tag     (record_tag),
-      .record         (record),
-      .range_ar_valid (range_ar_valid),
-      .range_ar_ready (ar_gnt[2] && host_ar_ready),
-      .range_ar       (range_ar),
-      .range_r_valid  (r_valid && to_range),
-      .range_r        (host_r),
-      .idle           (split_idle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ns_cfg            (ns_cfg),
+      .cmd_valid         (cmd_valid),
+      .cmd_ready         (cmd_ready),
+      .cmd               (cmd),
+      .cmd_ns_ready      (cmd_ns_ready),
+      .cmd_split_valid   (cmd_split_valid),
+      .cmd_split_ready   (cmd_split_ready),
+      .cmd_split         (cmd_split),
+      .tag_ns_ok         (tag_ns_ok),
+      .tag_alloc_valid   (tag_alloc_valid),
+      .tag_alloc_ns      (tag_alloc_ns),
+      .tag_alloc_ready   (tag_alloc_ready),
+      .tag_alloc_tag     (tag_alloc_tag),
+      .buf_ns_ok         (buf_ns_ok),
+      .buf_alloc_valid   (buf_alloc_valid),
+      .buf_alloc_ns      (buf_alloc_ns),
+      .buf_alloc_ready   (buf_alloc_ready),
+      .buf_alloc_id      (buf_alloc_id),
+      .task_new_valid    (task_new_valid),
+      .task_new_ready    (task_new_ready),
+      .task_new          (task_new),
+      .record_valid      (record_valid),
+      .record_tag        (record_tag),
+      .record            (record),
+      .range_ar_valid    (range_ar_valid),
+      .range_ar_ready    (ar_gnt[2] && host_ar_ready),
+      .range_ar          (range_ar),
+      .range_r_valid     (r_valid && to_range),
+      .range_r           (host_r),
+      .walk_start_valid  (walk_start_valid),
+      .walk_start        (walk_start),
+      .walk_entry_rd_en  (walk_entry_rd_en),
+      .walk_entry_rd_ns  (walk_entry_rd_ns),
+      .walk_entry_pop    (walk_entry_pop),
+      .walk_entry_pop_ns (walk_entry_pop_ns),
+      .walk_start_ready  (walk_start_ready),
+      .walk_entry_avail  (walk_entry_avail),
+      .walk_entry_rd_data(walk_entry_rd_data),
+      .idle              (split_idle)
   );
 
   // Host pieces of each DMA request
@@ -251,7 +308,7 @@ module cbg_prp_dma
       .list_ar_valid(list_ar_valid),
       .list_ar_ready(ar_gnt[1] && host_ar_ready),
       .list_ar      (list_ar),
-      .list_r_valid (r_valid && !to_data && !to_range),
+      .list_r_valid (r_valid && !to_data && !to_range && !to_sgl),
       .list_r       (host_r),
       .read_valid   (read_desc_valid),
       .read_ready   (read_desc_ready),
@@ -262,6 +319,9 @@ module cbg_prp_dma
       .error_valid  (done_req[0]),
       .error_ready  (done_gnt[0] && done_accept),
       .error_done   (done_source[0]),
+      .sgl_req_valid(sgl_req_valid),
+      .sgl_req_ready(sgl_req_ready),
+      .sgl_req      (sgl_req),
       .idle         (resolve_idle)
   );
 
@@ -288,9 +348,9 @@ module cbg_prp_dma
       .r_valid    (r_valid && to_data),
       .r_ready    (data_r_ready),
       .r          (host_r),
-      .cb_wr_valid(cb_wr_valid),
-      .cb_wr_ready(cb_wr_ready),
-      .cb_wr      (cb_wr),
+      .cb_wr_valid(prp_cb_wr_valid),
+      .cb_wr_ready(prp_cb_wr_ready),
+      .cb_wr      (prp_cb_wr),
       .done_valid (done_req[1]),
       .done_ready (done_gnt[1] && done_accept),
       .done       (done_source[1]),
@@ -312,19 +372,19 @@ module cbg_prp_dma
       .desc_valid     (write_desc_valid),
       .desc_ready     (write_desc_ready),
       .desc           (write_desc),
-      .aw_valid       (host_aw_valid),
-      .aw_ready       (host_aw_ready),
-      .aw             (host_aw),
-      .w_valid        (host_w_valid),
-      .w_ready        (host_w_ready),
-      .w              (host_w),
-      .b_valid        (host_b_valid && running),
-      .b_ready        (write_b_ready),
-      .b              (host_b),
-      .cb_rd_valid    (cb_rd_valid),
-      .cb_rd_ready    (cb_rd_ready),
-      .cb_rd          (cb_rd),
-      .cb_rd_rsp_valid(cb_rd_rsp_valid),
+      .aw_valid       (prp_aw_valid),
+      .aw_ready       (prp_aw_ready),
+      .aw             (prp_aw),
+      .w_valid        (prp_w_valid),
+      .w_ready        (prp_w_ready),
+      .w              (prp_w),
+      .b_valid        (prp_b_valid),
+      .b_ready        (prp_b_ready),
+      .b              (prp_b),
+      .cb_rd_valid    (prp_cb_rd_valid),
+      .cb_rd_ready    (prp_cb_rd_ready),
+      .cb_rd          (prp_cb_rd),
+      .cb_rd_rsp_valid(prp_cb_rd_rsp_valid),
       .cb_rd_rsp      (cb_rd_rsp),
       .done_valid     (done_req[2]),
       .done_ready     (done_gnt[2] && done_accept),
@@ -332,8 +392,325 @@ module cbg_prp_dma
       .idle           (write_idle)
   );
 
+  // SGL blocks
+  if (Cfg.Sgl != 0) begin : g_sgl
+    localparam int unsigned CbWriters = 2;
+    localparam int unsigned CbReaders = 2;
+
+    logic                           walk_ar_valid;
+    haxi_ar_t                       walk_ar;
+    logic                           walk_idle;
+    logic                           to_walk;
+    logic                           to_list;
+    logic       [      SglCtxs-1:0] piece_valid;
+    logic       [      SglCtxs-1:0] read_piece_ready;
+    logic       [      SglCtxs-1:0] write_piece_ready;
+    sgl_piece_t                     piece               [SglCtxs];
+    logic       [              1:0] release_valid;
+    sgl_ctx_t                       release_ctx         [      2];
+    logic                           sgl_list_ar_valid;
+    haxi_ar_t                       sgl_list_ar;
+    logic                           sgl_resolve_idle;
+    logic                           sgl_data_ar_valid;
+    haxi_ar_t                       sgl_data_ar;
+    logic                           sgl_cb_wr_valid;
+    logic                           sgl_cb_wr_ready;
+    cb_wr_req_t                     sgl_cb_wr;
+    sgl_done_t                      read_done;
+    logic                           sgl_read_idle;
+    logic                           sgl_aw_valid;
+    logic                           sgl_aw_ready;
+    haxi_aw_t                       sgl_aw;
+    logic                           sgl_w_valid;
+    logic                           sgl_w_ready;
+    haxi_w_t                        sgl_w;
+    logic                           sgl_b_valid;
+    logic                           sgl_b_ready;
+    haxi_b_t                        sgl_b;
+    logic                           sgl_cb_rd_valid;
+    logic                           sgl_cb_rd_ready;
+    cb_rd_req_t                     sgl_cb_rd;
+    logic                           sgl_cb_rd_rsp_valid;
+    sgl_done_t                      write_done;
+    logic                           sgl_write_idle;
+    logic                           merge_idle;
+    logic                           merge_b_ready;
+    logic       [    CbWriters-1:0] cb_wr_gnt;
+    logic                           cb_wr_gnt_valid;
+    // Requesters are selected by the one-hot grant
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                           cb_wr_gnt_index;
+    logic                           cb_rd_gnt_index;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic       [    CbReaders-1:0] cb_rd_gnt;
+    logic                           cb_rd_gnt_valid;
+    logic       [CbReadLatency-1:0] cb_rd_sent;
+    logic       [CbReadLatency-1:0] cb_rd_sgl;
+
+    // Read data steering by ID range
+    assign to_walk = host_r.id[HostIdW-2:0] - SglWalkFirstId[HostIdW-2:0] < (HostIdW - 1)'(SglWalkIds);
+    assign to_list = host_r.id[HostIdW-2:0] - SglListFirstId[HostIdW-2:0] < (HostIdW - 1)'(SglCtxs);
+    assign to_sgl_data = host_r.id[HostIdW-2:0] - SglDataFirstId[HostIdW-2:0] < (HostIdW - 1)'(SglCtxs);
+    assign to_sgl = to_walk || to_list || to_sgl_data;
+
+    // Walk at task creation
+    cbg_sgl_walk #(
+        .Cfg             (Cfg),
+        .sgl_walk_start_t(sgl_walk_start_t),
+        .sgl_walk_entry_t(sgl_walk_entry_t),
+        .haxi_ar_t       (haxi_ar_t),
+        .haxi_r_t        (haxi_r_t)
+    ) u_sgl_walk (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .start_valid  (walk_start_valid),
+        .start_ready  (walk_start_ready),
+        .start        (walk_start),
+        .entry_avail  (walk_entry_avail),
+        .entry_rd_en  (walk_entry_rd_en),
+        .entry_rd_ns  (walk_entry_rd_ns),
+        .entry_rd_data(walk_entry_rd_data),
+        .entry_pop    (walk_entry_pop),
+        .entry_pop_ns (walk_entry_pop_ns),
+        .ar_valid     (walk_ar_valid),
+        .ar_ready     (ar_gnt[3] && host_ar_ready),
+        .ar           (walk_ar),
+        .r_valid      (r_valid && to_walk),
+        .r            (host_r),
+        .idle         (walk_idle)
+    );
+
+    // Host pieces of SGL tasks
+    cbg_sgl_resolve #(
+        .Cfg        (Cfg),
+        .sgl_req_t  (sgl_req_t),
+        .sgl_piece_t(sgl_piece_t),
+        .haxi_ar_t  (haxi_ar_t),
+        .haxi_r_t   (haxi_r_t)
+    ) u_sgl_resolve (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .req_valid    (sgl_req_valid),
+        .req_ready    (sgl_req_ready),
+        .req          (sgl_req),
+        .piece_valid  (piece_valid),
+        .piece_ready  (read_piece_ready | write_piece_ready),
+        .piece        (piece),
+        .release_valid(release_valid),
+        .release_ctx  (release_ctx),
+        .ar_valid     (sgl_list_ar_valid),
+        .ar_ready     (ar_gnt[4] && host_ar_ready),
+        .ar           (sgl_list_ar),
+        .r_valid      (r_valid && to_list),
+        .r            (host_r),
+        .idle         (sgl_resolve_idle)
+    );
+
+    // Host to buffer
+    cbg_sgl_host_read #(
+        .sgl_piece_t(sgl_piece_t),
+        .sgl_done_t (sgl_done_t),
+        .haxi_ar_t  (haxi_ar_t),
+        .haxi_r_t   (haxi_r_t),
+        .cb_wr_req_t(cb_wr_req_t)
+    ) u_sgl_read (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .piece_valid(piece_valid),
+        .piece_ready(read_piece_ready),
+        .piece      (piece),
+        .ar_valid   (sgl_data_ar_valid),
+        .ar_ready   (ar_gnt[5] && host_ar_ready),
+        .ar         (sgl_data_ar),
+        .r_valid    (r_valid && to_sgl_data),
+        .r_ready    (sgl_data_r_ready),
+        .r          (host_r),
+        .cb_wr_valid(sgl_cb_wr_valid),
+        .cb_wr_ready(sgl_cb_wr_ready),
+        .cb_wr      (sgl_cb_wr),
+        .done_valid (done_req[3]),
+        .done_ready (done_gnt[3] && done_accept),
+        .done       (read_done),
+        .idle       (sgl_read_idle)
+    );
+
+    // Buffer to host
+    cbg_sgl_host_write #(
+        .sgl_piece_t(sgl_piece_t),
+        .sgl_done_t (sgl_done_t),
+        .haxi_aw_t  (haxi_aw_t),
+        .haxi_w_t   (haxi_w_t),
+        .haxi_b_t   (haxi_b_t),
+        .cb_rd_req_t(cb_rd_req_t),
+        .cb_rd_rsp_t(cb_rd_rsp_t)
+    ) u_sgl_write (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .piece_valid    (piece_valid),
+        .piece_ready    (write_piece_ready),
+        .piece          (piece),
+        .aw_valid       (sgl_aw_valid),
+        .aw_ready       (sgl_aw_ready),
+        .aw             (sgl_aw),
+        .w_valid        (sgl_w_valid),
+        .w_ready        (sgl_w_ready),
+        .w              (sgl_w),
+        .b_valid        (sgl_b_valid),
+        .b_ready        (sgl_b_ready),
+        .b              (sgl_b),
+        .cb_rd_valid    (sgl_cb_rd_valid),
+        .cb_rd_ready    (sgl_cb_rd_ready),
+        .cb_rd          (sgl_cb_rd),
+        .cb_rd_rsp_valid(sgl_cb_rd_rsp_valid),
+        .cb_rd_rsp      (cb_rd_rsp),
+        .done_valid     (done_req[4]),
+        .done_ready     (done_gnt[4] && done_accept),
+        .done           (write_done),
+        .idle           (sgl_write_idle)
+    );
+
+    // Host writes of both engines
+    cbg_prp_write_merge #(
+        .haxi_aw_t(haxi_aw_t),
+        .haxi_w_t (haxi_w_t),
+        .haxi_b_t (haxi_b_t)
+    ) u_merge (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .prp_aw_valid (prp_aw_valid),
+        .prp_aw_ready (prp_aw_ready),
+        .prp_aw       (prp_aw),
+        .prp_w_valid  (prp_w_valid),
+        .prp_w_ready  (prp_w_ready),
+        .prp_w        (prp_w),
+        .prp_b_valid  (prp_b_valid),
+        .prp_b_ready  (prp_b_ready),
+        .prp_b        (prp_b),
+        .sgl_aw_valid (sgl_aw_valid),
+        .sgl_aw_ready (sgl_aw_ready),
+        .sgl_aw       (sgl_aw),
+        .sgl_w_valid  (sgl_w_valid),
+        .sgl_w_ready  (sgl_w_ready),
+        .sgl_w        (sgl_w),
+        .sgl_b_valid  (sgl_b_valid),
+        .sgl_b_ready  (sgl_b_ready),
+        .sgl_b        (sgl_b),
+        .host_aw_valid(host_aw_valid),
+        .host_aw_ready(host_aw_ready),
+        .host_aw      (host_aw),
+        .host_w_valid (host_w_valid),
+        .host_w_ready (host_w_ready),
+        .host_w       (host_w),
+        .host_b_valid (host_b_valid && running),
+        .host_b_ready (merge_b_ready),
+        .host_b       (host_b),
+        .idle         (merge_idle)
+    );
+
+    assign host_b_ready = running && merge_b_ready;
+
+    // Read address sources of the SGL blocks
+    assign ar_req[5:3] = {sgl_data_ar_valid, sgl_list_ar_valid, walk_ar_valid};
+    assign ar_source[3] = walk_ar;
+    assign ar_source[4] = sgl_list_ar;
+    assign ar_source[5] = sgl_data_ar;
+
+    // DMA responses of the SGL engines, which also free their resolver contexts
+    assign done_source[3] = '{admin: 1'b0, tag: read_done.tag, status: read_done.status};
+    assign done_source[4] = '{admin: 1'b0, tag: write_done.tag, status: write_done.status};
+    assign release_valid = {done_gnt[4] && done_accept, done_gnt[3] && done_accept};
+    assign release_ctx[0] = read_done.ctx;
+    assign release_ctx[1] = write_done.ctx;
+
+    // Chunk buffer writes, one line per grant
+    cbg_rr_arb #(
+        .Requesters(CbWriters)
+    ) u_cb_wr_arb (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req      ({sgl_cb_wr_valid, prp_cb_wr_valid}),
+        .hold     (1'b0),
+        .accept   (cb_wr_ready),
+        .gnt_valid(cb_wr_gnt_valid),
+        .gnt      (cb_wr_gnt),
+        .gnt_index(cb_wr_gnt_index)
+    );
+
+    assign cb_wr_valid = cb_wr_gnt_valid;
+    assign cb_wr = cb_wr_gnt[1] ? sgl_cb_wr : prp_cb_wr;
+    assign prp_cb_wr_ready = cb_wr_gnt[0] && cb_wr_ready;
+    assign sgl_cb_wr_ready = cb_wr_gnt[1] && cb_wr_ready;
+
+    // Chunk buffer reads. A response comes a fixed number of cycles after
+    // its request, so a shift register of the readers steers it back.
+    cbg_rr_arb #(
+        .Requesters(CbReaders)
+    ) u_cb_rd_arb (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req      ({sgl_cb_rd_valid, prp_cb_rd_valid}),
+        .hold     (1'b0),
+        .accept   (cb_rd_ready),
+        .gnt_valid(cb_rd_gnt_valid),
+        .gnt      (cb_rd_gnt),
+        .gnt_index(cb_rd_gnt_index)
+    );
+
+    assign cb_rd_valid = cb_rd_gnt_valid;
+    assign cb_rd = cb_rd_gnt[1] ? sgl_cb_rd : prp_cb_rd;
+    assign prp_cb_rd_ready = cb_rd_gnt[0] && cb_rd_ready;
+    assign sgl_cb_rd_ready = cb_rd_gnt[1] && cb_rd_ready;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cb_rd_sent <= '0;
+        cb_rd_sgl  <= '0;
+      end else begin
+        cb_rd_sent <= {cb_rd_sent[CbReadLatency-2:0], cb_rd_valid && cb_rd_ready};
+        cb_rd_sgl  <= {cb_rd_sgl[CbReadLatency-2:0], cb_rd_gnt[1]};
+      end
+    end
+
+    assign prp_cb_rd_rsp_valid = cb_rd_rsp_valid && !cb_rd_sgl[CbReadLatency-1];
+    assign sgl_cb_rd_rsp_valid = cb_rd_rsp_valid && cb_rd_sgl[CbReadLatency-1];
+
+    assign sgl_idle = walk_idle && sgl_resolve_idle && sgl_read_idle && sgl_write_idle && merge_idle &&
+        cb_rd_sent == '0;
+
+`ifndef SYNTHESIS
+    // Chunk buffer read responses
+    assert property (@(posedge clk) disable iff (!rst_n) cb_rd_rsp_valid |-> cb_rd_sent[CbReadLatency-1])
+    else $error("chunk buffer read response with no request");
+`endif
+  end else begin : g_prp_only
+    assign walk_start_ready    = 1'b0;
+    assign walk_entry_avail    = '0;
+    assign walk_entry_rd_data  = '0;
+    assign sgl_req_ready       = 1'b0;
+    assign to_sgl              = 1'b0;
+    assign to_sgl_data         = 1'b0;
+    assign sgl_data_r_ready    = 1'b0;
+    assign sgl_idle            = 1'b1;
+    assign cb_wr_valid         = prp_cb_wr_valid;
+    assign cb_wr               = prp_cb_wr;
+    assign prp_cb_wr_ready     = cb_wr_ready;
+    assign cb_rd_valid         = prp_cb_rd_valid;
+    assign cb_rd               = prp_cb_rd;
+    assign prp_cb_rd_ready     = cb_rd_ready;
+    assign prp_cb_rd_rsp_valid = cb_rd_rsp_valid;
+    assign host_aw_valid       = prp_aw_valid;
+    assign prp_aw_ready        = host_aw_ready;
+    assign host_aw             = prp_aw;
+    assign host_w_valid        = prp_w_valid;
+    assign prp_w_ready         = host_w_ready;
+    assign host_w              = prp_w;
+    assign prp_b_valid         = host_b_valid && running;
+    assign host_b_ready        = running && prp_b_ready;
+    assign prp_b               = host_b;
+  end
+
   // Read address arbitration
-  assign ar_req = {range_ar_valid, list_ar_valid, data_ar_valid};
+  assign ar_req[2:0]  = {range_ar_valid, list_ar_valid, data_ar_valid};
   assign ar_source[0] = data_ar;
   assign ar_source[1] = list_ar;
   assign ar_source[2] = range_ar;
@@ -362,12 +739,11 @@ module cbg_prp_dma
   // Read data steering by ID
   assign to_data = !host_r.id[HostIdW-2];
   assign to_range = host_r.id[HostIdW-2:0] == RangeReadId || host_r.id[HostIdW-2:0] == RangeCheckId;
-  assign host_r_ready = running && (to_data ? data_r_ready : 1'b1);
-  assign host_b_ready = running && write_b_ready;
+  assign host_r_ready = running && (to_data ? data_r_ready : to_sgl_data ? sgl_data_r_ready : 1'b1);
 
   // Completions
   cbg_rr_arb #(
-      .Requesters(Sources)
+      .Requesters(DoneSources)
   ) u_done_arb (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -381,7 +757,7 @@ module cbg_prp_dma
 
   always_comb begin
     done_pick = '0;
-    for (int source = 0; source < int'(Sources); source++) begin
+    for (int source = 0; source < int'(DoneSources); source++) begin
       if (done_gnt[source]) done_pick = done_source[source];
     end
   end
@@ -424,8 +800,8 @@ module cbg_prp_dma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) dma_idle <= 1'b0;
     else
-      dma_idle <= split_idle && resolve_idle && read_idle && write_idle && rsp_count == '0 &&
-        !admin_busy && !cmd_valid;
+      dma_idle <= split_idle && resolve_idle && read_idle && write_idle && sgl_idle &&
+        rsp_count == '0 && !admin_busy && !cmd_valid;
   end
 
 `ifndef SYNTHESIS
@@ -434,7 +810,8 @@ module cbg_prp_dma
       host_ar
   ))
   else $error("read address changed before it was accepted");
-  assert property (@(posedge clk) disable iff (!rst_n) host_r_valid && !to_data |-> host_r_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_r_valid && !to_data && !to_sgl_data |-> host_r_ready)
   else $error("list read data stalled");
   assert property (@(posedge clk) disable iff (!rst_n) dma_req_valid && !dma_req_ready |=> dma_req_valid)
   else $error("DMA request dropped");

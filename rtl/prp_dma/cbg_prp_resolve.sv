@@ -3,7 +3,8 @@
 // task's place in the transfer. Entries of a PRP list are read from the host
 // as they are needed: entries on the first list page are read with up to
 // Pending reads in flight, and entries behind a chain pointer are found by a
-// walker that follows the chain one read at a time.
+// walker that follows the chain one read at a time. The record of an SGL task
+// is flagged in its top bit and goes to the SGL resolver as it is.
 module cbg_prp_resolve
   import cbg_pkg::*;
 #(
@@ -14,6 +15,7 @@ module cbg_prp_resolve
     parameter type admin_dma_req_t = cbg_pkg::admin_dma_req_t,
     parameter type desc_t = logic,
     parameter type done_t = logic,
+    parameter type sgl_req_t = cbg_sgl_pkg::sgl_req_t,
     parameter int unsigned RecordWidth = 64,
     parameter int unsigned Pending = 8,
     parameter logic [HostIdW-2:0] FirstId = 7'd64
@@ -47,6 +49,12 @@ module cbg_prp_resolve
     output logic error_valid,
     input logic error_ready,
     output done_t error_done,
+    output logic sgl_req_valid,
+    // Read only with Cfg.Sgl set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic sgl_req_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output sgl_req_t sgl_req,
     output logic idle
 );
 
@@ -97,6 +105,7 @@ module cbg_prp_resolve
   logic                                 take_dma;
   logic                                 take_admin;
   record_t                              s0_record;
+  logic                                 s0_sgl;
 
   // Classification of s1
   logic                                 s1_list;
@@ -191,7 +200,7 @@ module cbg_prp_resolve
                                  EntryCountWidth'(s0_admin_req.length) + EntryCountWidth'(4095)) >>
                                 PageBits) - 1'b1;
     end else begin
-      s0_record = record_t'(ram_rd_data);
+      s0_record = record_t'(ram_rd_data[$bits(record_t)-1:0]);
     end
   end
 
@@ -209,7 +218,7 @@ module cbg_prp_resolve
         s0_admin     <= take_admin;
         s0_req       <= dma_req;
         s0_admin_req <= admin_req;
-      end else if (s0_valid) begin
+      end else if (s0_valid && !s0_sgl) begin
         logic [XferWidth:0] position;
         logic [       12:0] room;
         s0_valid  <= 1'b0;
@@ -227,8 +236,27 @@ module cbg_prp_resolve
         s1.two_pieces  <= s0_record.length > room;
       end
       if (s1_valid && (s1_to_build || s1_fast_issue)) s1_valid <= 1'b0;
+      if (sgl_req_valid && sgl_req_ready) s0_valid <= 1'b0;
     end
   end
+
+  // SGL tasks
+  if (Cfg.Sgl != 0) begin : g_sgl
+    assign s0_sgl = !s0_admin && ram_rd_data[RecordWidth-1];
+
+    always_comb begin
+      sgl_req        = '0;
+      sgl_req.tag    = s0_req.tag;
+      sgl_req.op     = s0_req.op;
+      sgl_req.buf_id = s0_req.buf_id;
+      sgl_req.rec    = ram_rd_data[$bits(sgl_req.rec)-1:0];
+    end
+  end else begin : g_prp
+    assign s0_sgl  = 1'b0;
+    assign sgl_req = '0;
+  end
+
+  assign sgl_req_valid = s0_valid && s0_sgl;
 
   // Which list entries s1 needs: entry p-1 for its first page p, entry p for the second
   assign s1_list = s1.rec.list_entries > 17'd1;

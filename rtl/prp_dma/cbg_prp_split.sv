@@ -4,7 +4,9 @@
 // buffer. It creates one task per cycle and parks the command's progress when
 // its namespace runs out of resources while another namespace could go ahead.
 // A deallocate waits at its queue head until its whole range list has been
-// checked, and then parks whenever its next range has not been read yet.
+// checked, and then parks whenever its next range has not been read yet. An
+// SGL task takes its cursor from the namespace's walk and parks while the
+// cursor has not arrived.
 module cbg_prp_split
   import cbg_pkg::*;
 #(
@@ -14,6 +16,9 @@ module cbg_prp_split
     parameter type task_new_t = cbg_pkg::task_new_t,
     parameter type haxi_ar_t = cbg_pkg::haxi_ar_t,
     parameter type haxi_r_t = cbg_pkg::haxi_r_t,
+    parameter type sgl_walk_start_t = cbg_sgl_pkg::sgl_walk_start_t,
+    parameter type sgl_walk_entry_t = cbg_sgl_pkg::sgl_walk_entry_t,
+    parameter type sgl_record_t = cbg_sgl_pkg::sgl_record_t,
     parameter int unsigned QueueDepth = 8,
     // Commands the dispatcher of cbg_sq_fetch may still send after
     // cmd_ns_ready falls, because it samples the bit when it picks
@@ -56,6 +61,18 @@ module cbg_prp_split
     output haxi_ar_t range_ar,
     input logic range_r_valid,
     input haxi_r_t range_r,
+    output logic walk_start_valid,
+    output sgl_walk_start_t walk_start,
+    output logic walk_entry_rd_en,
+    output ns_t walk_entry_rd_ns,
+    output logic walk_entry_pop,
+    output ns_t walk_entry_pop_ns,
+    // Read only with Cfg.Sgl set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic walk_start_ready,
+    input logic [Cfg.NumNs-1:0] walk_entry_avail,
+    input sgl_walk_entry_t walk_entry_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic idle
 );
 
@@ -69,12 +86,10 @@ module cbg_prp_split
   localparam int unsigned PageBits = 12;
   localparam int unsigned XferWidth = 28;
   localparam int unsigned EntryCountWidth = 17;
-  localparam int unsigned RangeIndexWidth = 9;
 
   typedef logic [SlotWidth-1:0] qslot_t;
   typedef logic [CountWidth-1:0] qcount_t;
   typedef logic [ProgressWidth-1:0] progress_t;
-  typedef logic [RangeIndexWidth-1:0] range_index_t;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -82,27 +97,19 @@ module cbg_prp_split
     StCheck,
     StRun,
     StRangeNext,
-    StSplit
+    StSplit,
+    StWalkEnd
   } state_e;
 
-  // Record of a task for the DMA engines
-  typedef struct packed {
-    host_addr_t                 prp1;
-    host_addr_t                 prp2;
-    logic [XferWidth-1:0]       xfer_offset;
-    logic [12:0]                length;
-    line_idx_t                  first_line;
-    logic [EntryCountWidth-1:0] list_entries;
-  } record_t;
-
   state_e                             state;
-  qslot_t                             head                [Cfg.NumNs];
-  qslot_t                             tail                [Cfg.NumNs];
-  qcount_t                            count               [Cfg.NumNs];
+  qslot_t                             head               [Cfg.NumNs];
+  qslot_t                             tail               [Cfg.NumNs];
+  qcount_t                            count              [Cfg.NumNs];
   logic         [        Entries-1:0] entry_buf;
   logic         [        Entries-1:0] entry_list;
-  progress_t                          parked_lbas         [Cfg.NumNs];
-  progress_t                          parked_tasks        [Cfg.NumNs];
+  logic         [        Entries-1:0] entry_walk;
+  progress_t                          parked_lbas        [Cfg.NumNs];
+  progress_t                          parked_tasks       [Cfg.NumNs];
 
   logic                               push;
   logic                               pop;
@@ -118,6 +125,7 @@ module cbg_prp_split
 
   logic                               ram_rd_en;
   logic         [     EntryWidth-1:0] ram_rd_addr;
+  logic         [     EntryWidth-1:0] queue_rd_addr;
   logic         [       CmdWidth-1:0] ram_rd_data;
 
   // Active command. The queue keeps whole commands, whose sqid and cid are
@@ -148,50 +156,42 @@ module cbg_prp_split
   logic                               others_ready;
 
   // Range lists
-  logic         [      Cfg.NumNs-1:0] list_checked;
-  status_t                            list_status         [Cfg.NumNs];
-  logic         [      Cfg.NumNs-1:0] list_waiting;
-  range_index_t                       list_index          [Cfg.NumNs];
   logic         [      Cfg.NumNs-1:0] list_ready;
-  logic         [      Cfg.NumNs-1:0] check_need;
-  logic                               check_busy;
+  logic         [      Cfg.NumNs-1:0] queued;
+  logic         [      Cfg.NumNs-1:0] head_list;
   logic                               check_launch;
-  logic                               check_reading;
-  logic         [        NsWidth-1:0] check_ns;
-  logic                               check_pick_valid;
-  // One-hot grant is not needed beside its index
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic         [      Cfg.NumNs-1:0] check_pick_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [        NsWidth-1:0] check_pick_ns;
-  // Only the list fields of a command under check are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  cmd_t                               check_cmd;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                               check_ready;
-  logic                               check_done_valid;
-  ns_t                                check_done_ns;
-  status_t                            check_done_status;
-  logic                               fetch_valid;
-  logic                               fetch_ready;
-  range_index_t                       fetch_index;
+  logic                               active_checked;
+  status_t                            active_list_status;
+  logic                               ranges_done;
+  logic                               active_range_valid;
+  logic                               active_range_error;
+  logic         [               63:0] active_range_slba;
   logic                               consume;
-  logic         [      Cfg.NumNs-1:0] range_valid;
-  logic         [      Cfg.NumNs-1:0] range_error;
-  logic         [               63:0] range_slba          [Cfg.NumNs];
-  logic         [               31:0] range_length        [Cfg.NumNs];
-  logic                               ranges_busy;
+  logic                               lists_busy;
   logic                               list_needs_check;
   logic         [               31:0] range_left;
 
-  // Output FIFOs
-  logic                               task_fifo_ready;
-  task_new_t                          task_fifo_in;
-  logic         [                1:0] task_fifo_count;
-  logic                               split_fifo_in_valid;
-  logic                               split_fifo_ready;
-  cmd_split_t                         split_fifo_in;
-  logic         [                1:0] split_fifo_count;
+  // SGL walks
+  logic                               push_walk;
+  logic         [      Cfg.NumNs-1:0] head_walk;
+  logic         [      Cfg.NumNs-1:0] parked_end;
+  logic         [      Cfg.NumNs-1:0] cursor_ok;
+  logic                               active_sgl;
+  logic                               active_walk;
+  logic                               cursor_ready;
+  logic                               cursor_end;
+  logic                               walk_launch;
+  logic         [        NsWidth-1:0] walk_launch_ns;
+  logic                               entry_loaded;
+  logic                               entry_pending;
+  status_t                            walk_status;
+  logic                               walk_busy;
+
+  // Task output
+  chunk_t                             task_chunk;
+  logic                               task_ready;
+  logic                               out_empty;
 
   // Queue push
   assign push_ns = NsWidth'(cmd.ns);
@@ -207,6 +207,7 @@ module cbg_prp_split
       end
       entry_buf    <= '0;
       entry_list   <= '0;
+      entry_walk   <= '0;
       cmd_ns_ready <= '0;
     end else begin
       for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
@@ -226,6 +227,7 @@ module cbg_prp_split
           push_ns, tail[push_ns]
         }] <= cmd.kind == KindWrite || cmd.kind == KindRead || cmd.kind == KindZeroes;
         entry_list[{push_ns, tail[push_ns]}] <= list_needs_check;
+        entry_walk[{push_ns, tail[push_ns]}] <= push_walk;
       end
     end
   end
@@ -235,7 +237,21 @@ module cbg_prp_split
     logic [PageBits+1:0] list_end;
     list_end = {2'b0, cmd.prp1[PageBits-1:0]} + 14'({cmd.dsm_ranges, 4'd0}) + 14'd16;
     list_needs_check = cmd.kind == KindDealloc && cmd.deallocate && cmd.prp1[1:0] == '0 &&
-        !(list_end > 14'd4096 && cmd.prp2[PageBits-1:0] != '0);
+        !(list_end > 14'd4096 && cmd.prp2[PageBits-1:0] != '0) && !(Cfg.Sgl != 0 && cmd.sgl);
+  end
+
+  // An SGL read or write of more than one task walks its list
+  always_comb begin
+    logic [16:0] last_sector;
+    last_sector = {14'd0, cmd.slba[2:0]} + 17'(cmd.nlb);
+    push_walk = Cfg.Sgl != 0 && cmd.sgl && (cmd.kind == KindWrite || cmd.kind == KindRead) &&
+        (cmd.lba_fmt == LbaFmt4k ? cmd.nlb != '0 : last_sector >= 17'd8);
+  end
+
+  always_comb begin
+    if (check_launch) queue_rd_addr = {check_pick_ns, head[check_pick_ns]};
+    else if (walk_launch) queue_rd_addr = {walk_launch_ns, head[walk_launch_ns]};
+    else queue_rd_addr = ram_rd_addr;
   end
 
   cbg_ram_1r1w #(
@@ -248,16 +264,19 @@ module cbg_prp_split
       .wr_en  (push),
       .wr_addr({push_ns, tail[push_ns]}),
       .wr_data(cmd),
-      .rd_en  (ram_rd_en || check_launch),
-      .rd_addr(check_launch ? {check_pick_ns, head[check_pick_ns]} : ram_rd_addr),
+      .rd_en  (ram_rd_en || check_launch || walk_launch),
+      .rd_addr(queue_rd_addr),
       .rd_data(ram_rd_data)
   );
 
   // Namespace pick
   always_comb begin
     for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
-      eligible[ns] = count[ns] != '0 && tag_ns_ok[ns] &&
-          (buf_ns_ok[ns] || !entry_buf[{NsWidth'(ns), head[ns]}]) && list_ready[ns];
+      head_walk[ns] = entry_walk[{NsWidth'(ns), head[ns]}];
+      cursor_ok[ns] = !(head_walk[ns] && parked_tasks[ns] != '0) || walk_entry_avail[ns];
+      eligible[ns] = count[ns] != '0 && ((tag_ns_ok[ns] &&
+          (buf_ns_ok[ns] || !entry_buf[{NsWidth'(ns), head[ns]}]) && list_ready[ns] && cursor_ok[ns]) ||
+          (parked_end[ns] && walk_entry_avail[ns]));
     end
   end
 
@@ -309,7 +328,7 @@ module cbg_prp_split
   assign moves_data = active.kind == KindWrite || active.kind == KindRead;
   assign needs_buf = moves_data || (active.kind == KindZeroes && sectors != '1);
   assign can_task = state == StRun && tag_ns_ok[active_ns] && (buf_ns_ok[active_ns] || !needs_buf) &&
-      task_fifo_ready;
+      task_ready && cursor_ready;
   assign grant = can_task;
 
   assign tag_alloc_valid = can_task;
@@ -317,165 +336,130 @@ module cbg_prp_split
   assign buf_alloc_valid = can_task && needs_buf;
   assign buf_alloc_ns = active.ns;
 
-  always_comb begin
-    task_fifo_in = '0;
-    task_fifo_in.tag = tag_alloc_tag;
-    task_fifo_in.slot = active.slot;
-    task_fifo_in.kind = active.kind;
-    task_fifo_in.ns = active.ns;
-    task_fifo_in.domain = active.domain;
-    task_fifo_in.lba_fmt = active.lba_fmt;
-    task_fifo_in.chunk      = (active.kind == KindFlush) ? '0 : is_4k ? chunk_t'(cur_lba) : chunk_t'(cur_lba >> 3);
-    task_fifo_in.sectors = sectors;
-    task_fifo_in.dedup = active.dedup;
-    task_fifo_in.verify = active.verify;
-    task_fifo_in.const_time = active.const_time;
-    task_fifo_in.fua = active.fua;
-    task_fifo_in.has_buf = needs_buf;
-    task_fifo_in.buf_id = needs_buf ? buf_alloc_id : '0;
-  end
-
-  // Task record
-  always_comb begin
-    record_t value;
-    value.prp1         = active.prp1;
-    value.prp2         = active.prp2;
-    value.xfer_offset  = xfer_offset;
-    value.length       = is_4k ? 13'd4096 : {chunk_lbas, 9'd0};
-    value.first_line   = is_4k ? '0 : {first_sector, 3'd0};
-    value.list_entries = list_entries;
-    record             = RecordWidth'(value);
-  end
-
   assign record_valid = grant;
-  assign record_tag   = tag_alloc_tag;
+  assign record_tag = tag_alloc_tag;
 
-  // List checks, one at a time, of deallocates at their queue heads. The
-  // command is read from the queue RAM in a cycle without a pick.
+  // Range lists of deallocates
   always_comb begin
     for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
-      check_need[ns] = count[ns] != '0 && entry_list[{NsWidth'(ns), head[ns]}] && !list_checked[ns];
-      list_ready[ns] = !entry_list[{NsWidth'(ns), head[ns]}] ||
-          (list_checked[ns] && (!list_waiting[ns] || range_valid[ns]));
+      queued[ns]    = count[ns] != '0;
+      head_list[ns] = entry_list[{NsWidth'(ns), head[ns]}];
     end
   end
 
-  cbg_rr_arb #(
-      .Requesters(Cfg.NumNs)
-  ) u_check_pick (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (check_need),
-      .hold     (1'b0),
-      .accept   (check_launch),
-      .gnt_valid(check_pick_valid),
-      .gnt      (check_pick_gnt),
-      .gnt_index(check_pick_ns)
+  cbg_prp_split_lists #(
+      .Cfg         (Cfg),
+      .cmd_t       (cmd_t),
+      .haxi_ar_t   (haxi_ar_t),
+      .haxi_r_t    (haxi_r_t),
+      .RangeReadId (RangeReadId),
+      .RangeCheckId(RangeCheckId)
+  ) u_lists (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ns_cfg            (ns_cfg),
+      .queued            (queued),
+      .head_list         (head_list),
+      .list_ready        (list_ready),
+      .pick              (pick),
+      .check_launch      (check_launch),
+      .check_pick_ns     (check_pick_ns),
+      .queue_rd_data     (cmd_t'(ram_rd_data)),
+      .active            (active),
+      .active_ns         (active_ns),
+      .range_next        (state == StRangeNext),
+      .range_last_task   (state == StRun && grant && last_task && is_range_cmd),
+      .pop               (pop),
+      .lbas_done         (lbas_done),
+      .active_checked    (active_checked),
+      .active_status     (active_list_status),
+      .ranges_done       (ranges_done),
+      .active_range_valid(active_range_valid),
+      .active_range_error(active_range_error),
+      .active_range_slba (active_range_slba),
+      .range_left        (range_left),
+      .consume           (consume),
+      .range_ar_valid    (range_ar_valid),
+      .range_ar_ready    (range_ar_ready),
+      .range_ar          (range_ar),
+      .range_r_valid     (range_r_valid),
+      .range_r           (range_r),
+      .busy              (lists_busy)
   );
 
-  assign check_launch = check_pick_valid && !check_busy && !pick;
-  assign check_cmd = cmd_t'(ram_rd_data);
+  // Task output, records and SGL walks
+  assign active_sgl = Cfg.Sgl != 0 && active.sgl && (moves_data || is_range_cmd);
+  assign active_walk = head_walk[active_ns];
 
-  // Range of the active deallocate, and the fetch of its next one
-  assign range_left = range_length[active_ns] - lbas_done;
-  assign fetch_index = list_index[active_ns] + RangeIndexWidth'(consume);
+  assign task_chunk = (active.kind == KindFlush) ? '0 : is_4k ? chunk_t'(cur_lba) : chunk_t'(cur_lba >> 3);
 
-  always_comb begin
-    fetch_valid = 1'b0;
-    consume = 1'b0;
-    if (state == StRangeNext && list_index[active_ns] != {1'b0, active.dsm_ranges} + 1'b1) begin
-      if (range_valid[active_ns] && !range_error[active_ns] && range_left == '0) consume = 1'b1;
-      else if (!range_valid[active_ns] && !list_waiting[active_ns]) fetch_valid = 1'b1;
-    end
-    if (state == StRun && grant && last_task && is_range_cmd) consume = 1'b1;
-    // Read the next range as soon as this one is used up
-    if (consume && fetch_index != {1'b0, active.dsm_ranges} + 1'b1) fetch_valid = 1'b1;
-  end
-
-  cbg_prp_ranges #(
-      .Cfg      (Cfg),
-      .haxi_ar_t(haxi_ar_t),
-      .haxi_r_t (haxi_r_t),
-      .CheckId  (RangeCheckId),
-      .FetchId  (RangeReadId)
-  ) u_ranges (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .check_valid      (check_reading),
-      .check_ready      (check_ready),
-      .check_ns         (ns_t'(check_ns)),
-      .check_prp1       (check_cmd.prp1),
-      .check_prp2       (check_cmd.prp2),
-      .check_last       (check_cmd.dsm_ranges),
-      .check_size       (ns_cfg[check_ns].size_lbas),
-      .check_done_valid (check_done_valid),
-      .check_done_ns    (check_done_ns),
-      .check_done_status(check_done_status),
-      .fetch_valid      (fetch_valid),
-      .fetch_ready      (fetch_ready),
-      .fetch_ns         (ns_t'(active_ns)),
-      .fetch_index      (8'(fetch_index)),
-      .fetch_prp1       (active.prp1),
-      .fetch_prp2       (active.prp2),
-      .clear_valid      (consume || pop),
-      .clear_ns         (ns_t'(active_ns)),
-      .range_valid      (range_valid),
-      .range_error      (range_error),
-      .range_slba       (range_slba),
-      .range_length     (range_length),
-      .range_ar_valid   (range_ar_valid),
-      .range_ar_ready   (range_ar_ready),
-      .range_ar         (range_ar),
-      .range_r_valid    (range_r_valid),
-      .range_r          (range_r),
-      .busy             (ranges_busy)
+  cbg_prp_split_task #(
+      .Cfg             (Cfg),
+      .cmd_t           (cmd_t),
+      .cmd_split_t     (cmd_split_t),
+      .task_new_t      (task_new_t),
+      .sgl_walk_start_t(sgl_walk_start_t),
+      .sgl_walk_entry_t(sgl_walk_entry_t),
+      .sgl_record_t    (sgl_record_t),
+      .RecordWidth     (RecordWidth)
+  ) u_task (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .active         (active),
+      .grant          (grant),
+      .tag            (tag_alloc_tag),
+      .needs_buf      (needs_buf),
+      .buf_id         (buf_alloc_id),
+      .chunk          (task_chunk),
+      .sectors        (sectors),
+      .task_ready     (task_ready),
+      .task_new_valid (task_new_valid),
+      .task_new_ready (task_new_ready),
+      .task_new       (task_new),
+      .split_wait     (state == StSplit),
+      .tasks          (tasks),
+      .split_status   (split_status),
+      .pop            (pop),
+      .cmd_split_valid(cmd_split_valid),
+      .cmd_split_ready(cmd_split_ready),
+      .cmd_split      (cmd_split),
+      .empty          (out_empty),
+      .xfer_offset    (xfer_offset),
+      .length         (is_4k ? 13'd4096 : {chunk_lbas, 9'd0}),
+      .first_line     (is_4k ? '0 : {first_sector, 3'd0}),
+      .list_entries   (list_entries),
+      .record         (record),
+      .active_sgl     (active_sgl),
+      .active_walk    (active_walk),
+      .queued         (queued),
+      .head_walk      (head_walk),
+      .queue_busy     (pick || check_launch),
+      .queue_rd_data  (cmd_t'(ram_rd_data)),
+      .active_ns      (active_ns),
+      .run            (state == StRun),
+      .walk_end       (state == StWalkEnd),
+      .entry_clear    (pick),
+      .start_ready    (walk_start_ready),
+      .entry_avail    (walk_entry_avail),
+      .entry_rd_data  (walk_entry_rd_data),
+      .launch         (walk_launch),
+      .launch_ns      (walk_launch_ns),
+      .start_valid    (walk_start_valid),
+      .start          (walk_start),
+      .cursor_ready   (cursor_ready),
+      .cursor_end     (cursor_end),
+      .entry_pending  (entry_pending),
+      .entry_loaded   (entry_loaded),
+      .walk_status    (walk_status),
+      .entry_rd_en    (walk_entry_rd_en),
+      .entry_rd_ns    (walk_entry_rd_ns),
+      .entry_pop      (walk_entry_pop),
+      .entry_pop_ns   (walk_entry_pop_ns),
+      .busy           (walk_busy)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_busy    <= 1'b0;
-      check_reading <= 1'b0;
-      check_ns      <= '0;
-      list_checked  <= '0;
-      list_waiting  <= '0;
-      for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
-        list_status[ns] <= StsSuccess;
-        list_index[ns]  <= '0;
-      end
-    end else begin
-      check_reading <= check_launch;
-      if (check_launch) begin
-        check_busy <= 1'b1;
-        check_ns   <= check_pick_ns;
-      end
-      if (check_done_valid) begin
-        check_busy                  <= 1'b0;
-        list_checked[check_done_ns] <= 1'b1;
-        list_status[check_done_ns]  <= check_done_status;
-      end
-      if (fetch_valid) list_waiting[active_ns] <= 1'b1;
-      else if (consume) list_waiting[active_ns] <= 1'b0;
-      if (consume) list_index[active_ns] <= list_index[active_ns] + 1'b1;
-      if (pop) begin
-        list_checked[active_ns] <= 1'b0;
-        list_waiting[active_ns] <= 1'b0;
-        list_index[active_ns]   <= '0;
-      end
-    end
-  end
 
   // Splitter
   assign is_range_cmd = active.kind == KindDealloc;
-  // The split result waits for the command's last task to leave the task FIFO
-  assign split_fifo_in_valid = state == StSplit && task_fifo_count == '0;
-  assign pop = split_fifo_in_valid && split_fifo_ready;
-
-  always_comb begin
-    split_fifo_in            = '0;
-    split_fifo_in.slot       = active.slot;
-    split_fifo_in.task_count = tasks;
-    split_fifo_in.status     = split_status;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,6 +474,7 @@ module cbg_prp_split
       xfer_offset  <= '0;
       list_entries <= '0;
       is_4k        <= 1'b0;
+      parked_end   <= '0;
       for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
         parked_lbas[ns]  <= '0;
         parked_tasks[ns] <= '0;
@@ -530,6 +515,10 @@ module cbg_prp_split
           if (active.kind == KindFlush) begin
             remaining <= 32'd1;
             state     <= StRun;
+          end else if (is_range_cmd && active_sgl) begin
+            // Range lists over SGL are not read
+            split_status <= StsInvalidField;
+            state        <= StSplit;
           end else if (is_range_cmd) begin
             if (!active.deallocate) begin
               state <= StSplit;
@@ -537,18 +526,20 @@ module cbg_prp_split
                          (range_pages != 0 && active.prp2[PageBits-1:0] != 0)) begin
               split_status <= StsInvalidPrpOffset;
               state        <= StSplit;
-            end else if (list_status[active_ns] != StsSuccess) begin
+            end else if (active_list_status != StsSuccess) begin
               // A range past the end or a failed list read: no task at all
-              split_status <= list_status[active_ns];
+              split_status <= active_list_status;
               state        <= StSplit;
             end else begin
               state <= StRangeNext;
             end
-          end else if (moves_data && (active.prp1[1:0] != 0 ||
+          end else if (moves_data && !active_sgl && (active.prp1[1:0] != 0 ||
                        (list_entries == 17'd1 && active.prp2[PageBits-1:0] != 0) ||
                        (list_entries > 17'd1 && active.prp2[2:0] != 0))) begin
             split_status <= StsInvalidPrpOffset;
             state        <= StSplit;
+          end else if (parked_end[active_ns]) begin
+            state <= StWalkEnd;
           end else begin
             state <= StRun;
           end
@@ -562,10 +553,14 @@ module cbg_prp_split
             lbas_done <= lbas_done + 32'(chunk_lbas);
             xfer_offset <= xfer_offset + (is_4k ? XferWidth'(4096) : XferWidth'({chunk_lbas, 9'd0}));
             if (last_task) begin
-              state <= is_range_cmd ? StRangeNext : StSplit;
+              state <= is_range_cmd ? StRangeNext : active_walk ? StWalkEnd : StSplit;
               if (is_range_cmd) lbas_done <= '0;
             end
-          end else if (others_ready) begin
+          end else if (cursor_end) begin
+            // The walk failed: the tasks created so far still run
+            split_status <= walk_status;
+            state        <= StSplit;
+          end else if (others_ready && !entry_pending) begin
             parked_lbas[active_ns]  <= lbas_done;
             parked_tasks[active_ns] <= tasks;
             state                   <= StIdle;
@@ -573,20 +568,20 @@ module cbg_prp_split
         end
 
         StRangeNext: begin
-          if (list_index[active_ns] == {1'b0, active.dsm_ranges} + 1'b1) begin
+          if (ranges_done) begin
             state <= StSplit;
-          end else if (!range_valid[active_ns]) begin
+          end else if (!active_range_valid) begin
             // Park until the range has been read, so other namespaces go on
             parked_lbas[active_ns]  <= lbas_done;
             parked_tasks[active_ns] <= tasks;
             state                   <= StIdle;
-          end else if (range_error[active_ns]) begin
+          end else if (active_range_error) begin
             split_status <= StsDataTransferError;
             state        <= StSplit;
           end else if (consume) begin
             lbas_done <= '0;
           end else begin
-            cur_lba   <= range_slba[active_ns] + 64'(lbas_done);
+            cur_lba   <= active_range_slba + 64'(lbas_done);
             remaining <= range_left;
             state     <= StRun;
           end
@@ -596,57 +591,35 @@ module cbg_prp_split
           if (pop) state <= StIdle;
         end
 
+        StWalkEnd: begin
+          if (entry_loaded) begin
+            split_status <= walk_status;
+            state        <= StSplit;
+          end else if (others_ready && !entry_pending) begin
+            parked_lbas[active_ns]  <= lbas_done;
+            parked_tasks[active_ns] <= tasks;
+            state                   <= StIdle;
+            // Kept constant without SGL, so that synthesis removes the flags
+            if (Cfg.Sgl != 0) parked_end[active_ns] <= 1'b1;
+          end
+        end
+
         default: state <= StIdle;
       endcase
 
       if (pop) begin
         parked_lbas[active_ns]  <= '0;
         parked_tasks[active_ns] <= '0;
+        parked_end[active_ns]   <= 1'b0;
       end
     end
   end
-
-  // Outputs
-  cbg_fifo #(
-      .payload_t(task_new_t),
-      .Depth    (2)
-  ) u_task_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (grant),
-      .in_ready (task_fifo_ready),
-      .in_data  (task_fifo_in),
-      .out_valid(task_new_valid),
-      .out_ready(task_new_ready),
-      .out_data (task_new),
-      .count    (task_fifo_count)
-  );
-
-  cbg_fifo #(
-      .payload_t(cmd_split_t),
-      .Depth    (2)
-  ) u_split_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (split_fifo_in_valid),
-      .in_ready (split_fifo_ready),
-      .in_data  (split_fifo_in),
-      .out_valid(cmd_split_valid),
-      .out_ready(cmd_split_ready),
-      .out_data (cmd_split),
-      .count    (split_fifo_count)
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle <= 1'b1;
     end else begin
-      logic queued;
-      queued = 1'b0;
-      for (int ns = 0; ns < int'(Cfg.NumNs); ns++) queued = queued | (count[ns] != '0);
-      idle <= !queued && !push && state == StIdle && !check_busy && !ranges_busy &&
-          task_fifo_count == '0 &&
-          split_fifo_count == '0;
+      idle <= queued == '0 && !push && state == StIdle && !lists_busy && !walk_busy && out_empty;
     end
   end
 
@@ -663,16 +636,7 @@ module cbg_prp_split
   assert property (@(posedge clk) disable iff (!rst_n) state == StRun |-> remaining != '0)
   else $error("task with no blocks left");
   assert property (@(posedge clk) disable iff (!rst_n)
-      range_r_valid |-> range_r.id[HostIdW-2:0] == RangeReadId
-      || range_r.id[HostIdW-2:0] == RangeCheckId)
-  else $error("range read data with a foreign ID");
-  assert property (@(posedge clk) disable iff (!rst_n) !fetch_valid || fetch_ready)
-  else $error("range fetch refused");
-  assert property (@(posedge clk) disable iff (!rst_n) !check_reading || check_ready)
-  else $error("list check started while one runs");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == StRun && is_range_cmd |-> list_checked[active_ns]
-      && list_status[active_ns] == StsSuccess)
+      state == StRun && is_range_cmd |-> active_checked && active_list_status == StsSuccess)
   else $error("deallocate task before its list passed the check");
 `endif
 

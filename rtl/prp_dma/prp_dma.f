@@ -1,6 +1,15 @@
+rtl/prp_dma/cbg_sgl_pkg.sv
 rtl/prp_dma/cbg_prp_ranges.sv
+rtl/prp_dma/cbg_prp_split_lists.sv
+rtl/prp_dma/cbg_prp_split_task.sv
 rtl/prp_dma/cbg_prp_split.sv
 rtl/prp_dma/cbg_prp_resolve.sv
 rtl/prp_dma/cbg_prp_host_read.sv
 rtl/prp_dma/cbg_prp_host_write.sv
+rtl/prp_dma/cbg_sgl_walk.sv
+rtl/prp_dma/cbg_sgl_resolve_wait.sv
+rtl/prp_dma/cbg_sgl_resolve.sv
+rtl/prp_dma/cbg_sgl_host_read.sv
+rtl/prp_dma/cbg_sgl_host_write.sv
+rtl/prp_dma/cbg_prp_write_merge.sv
 rtl/prp_dma/cbg_prp_dma.sv
