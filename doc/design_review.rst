@@ -217,3 +217,138 @@ so, and the test plan lists what is still missing.
      - Unit: ``cq_post`` tests ``ct_share``, ``ct_share_zero`` and
        ``ct_share_over``, ``qos`` register tests. Top level:
        ``ct_isolation`` and ``ct_share_zero``.
+
+Review of the SGL addressing plan
+---------------------------------
+
+The plan for SGL addressing was reviewed on its own before any of its RTL, by
+working cases through it against the existing cbg_prp_dma design. Rows S1 to
+S10 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A Segment at X holds a zero-length Data Block and a Segment pointing
+       back to X. Every descriptor rule passes and no byte is consumed, so
+       the walk never ends and the namespace and the idle flag hang. A host
+       that rewrites a list into a loop does the same to the walk at DMA
+       time.
+     - high
+     - Each walk has a bound on the descriptors it reads, floor(T / 2) + 16
+       at task creation and 2,064 per task at DMA time. One more fails the
+       command or the task with Invalid Number of SGL Descriptors.
+     - Unit: ``sgl_walk`` ``bound``, ``sgl_resolve`` ``bound``,
+       ``prp_dma_sgl`` ``sgl_errors``. Top level: ``sgl_loop_lists``.
+   * - S2
+     - One namespace reads through lists of one 64-byte Data Block per
+       segment. Each of its DMA steps needs 64 dependent list reads while
+       the shared write engine streams only its task, so another namespace's
+       reads wait, and its writes hold every host read ID.
+     - high
+     - The resolver has eight contexts with piece FIFOs, at most four per
+       namespace, and a waiting store per namespace. The write engine may
+       switch context at every burst. SGL data reads use one ID per
+       context, apart from the PRP engine's IDs.
+     - Unit: ``sgl_resolve`` ``isolation`` and ``cap``, ``sgl_write``
+       ``late``, ``sgl_walk`` ``slow_ns``. Top level: ``sgl_isolation``.
+   * - S3
+     - A read task that lies wholly in Bit Buckets issues no write, so no
+       write response answers its DmaToHost and the command never completes.
+     - high
+     - Each context counts its own bursts and write responses, and a task is
+       answered once its last piece is taken and its responses are in. A
+       task with no burst is answered at once. Tasks of different contexts
+       are answered in the order they finish rather than in order.
+     - Unit: ``sgl_write`` ``buckets``, ``prp_dma_sgl`` ``sgl_bucket``.
+       Top level: ``sgl_bucket_reads``.
+   * - S4
+     - A Dataset Management range list over SGL with a range split across
+       two Data Blocks cannot be parsed by the beat parser, and a slow
+       segmented list holds the single check pass while other namespaces'
+       Dataset Management commands wait.
+     - medium
+     - The plan moves an SGL range list into a chunk buffer of the
+       namespace's own reservation and checks and reads the ranges there.
+       Not built yet: an SGL Dataset Management command fails with Invalid
+       Field in Command and no effect.
+     - Unit: ``prp_dma_sgl`` ``sgl_dsm`` (the present outcome). Top level:
+       ``sgl_dsm_split_ranges`` expects the planned behaviour and is on the
+       known-failures list until it is built.
+   * - S5
+     - A list read error between two pieces that share a buffer line frees
+       the read ID with beats still arriving and a partial line kept, so the
+       next task on that ID takes stale bytes of another tenant.
+     - medium
+     - The resolver ends the task's pieces with an error mark. The read
+       engine answers the mark only after every beat issued on the ID has
+       arrived, and drops the partial line.
+     - Unit: ``sgl_read`` ``error_mark``, ``sgl_resolve``
+       ``error_drain``, ``prp_dma_sgl`` ``sgl_mark``.
+   * - S6
+     - Eight queues of one namespace send 4 KiB writes whose SGL1 is a Last
+       Segment. One walk at a time per namespace splits one command per host
+       round trip, about 14 bytes per cycle against the 21 required.
+     - medium
+     - A command of one chunk needs no walk, because its cursor is SGL1. The
+       plan's prefetch of the first list beat of every queued command is not
+       built, so commands of several chunks are still walked one at a time
+       per namespace.
+     - Top level: ``perf_unique_writes_sgl``.
+   * - S7
+     - A command fails on its first descriptor while a prefetched list read
+       is still out. Its CQE is posted first, the host frees the list, and
+       the late read meets freed memory.
+     - medium
+     - The walk's end entry and the resolver's error mark wait until every
+       list read they issued has returned, and cmd_split waits for the end
+       entry. List reads keep the idle flag low.
+     - Unit: ``sgl_walk`` ``early_end``, ``sgl_resolve`` ``error_drain``.
+       Top level: ``sgl_early_error``.
+   * - S8
+     - The plan claimed under 1% of host read bandwidth for lists. With
+       whole-beat reads at DMA time it is 2% to 3.5% and a round trip per
+       DMA step.
+     - low
+     - Budget restated, and the targets are measured on SGL commands.
+     - Top level: ``perf_unique_writes_sgl``.
+   * - S9
+     - A list changed between the walks can give neither an error nor the new
+       data, so the plan's claim was wrong.
+     - low
+     - The specification says undefined data in the command's own blocks or
+       an error, never a hang or an access outside its buffer.
+     - Top level: ``sgl_list_rewrite``.
+   * - S10
+     - The specification failed PSDT other than 0 for every command and
+       said that a command failing its SGL checks has no effect, which
+       contradicts the partial effect of list errors.
+     - low
+     - PSDT 11b fails every command, Flush and Write Zeroes ignore DPTR, and
+       only the checks of PSDT and SGL1 have no effect.
+     - Unit: ``sq_fetch_sgl`` ``psdt``. Top level: ``sgl_psdt_opcodes``.
+   * - S11
+     - Found in the RTL review. With at most four contexts per namespace,
+       two namespaces with slow lists held all eight resolver contexts, and a
+       third namespace's requests waited for their list reads. Four such
+       namespaces likewise held all eight walker read IDs.
+     - high
+     - A namespace that holds no context may take any free one, and one
+       that holds some takes another only while two stay free. A namespace
+       with a walker read in flight issues a second only while two IDs stay
+       free.
+     - Unit: ``sgl_resolve`` ``isolation_two``, ``sgl_walk``
+       ``slow_four``.
+   * - S12
+     - Found in the RTL review. The walker took a start while in reset and
+       acted on read data and pops in the first cycle after it.
+     - low
+     - The walker's inputs open at the first clock edge after reset, as every
+       other port does.
+     - Unit: ``sgl_walk`` ``reset``.

@@ -6,12 +6,14 @@ tasks for cbg_inflight. Later it moves each task's data between host memory and 
 task's chunk buffer when the sequencer asks for it. Firmware's admin data moves use the
 same engines.
 
-The unit is split into five blocks:
+The PRP design is split into these blocks:
 
 =====================  ================================================================
 Module                 Job
 =====================  ================================================================
-cbg_prp_split          per-namespace command queues, task creation
+cbg_prp_split          per-namespace command queues, picks and task creation
+cbg_prp_split_lists    range-list passes of a DSM at the head of its queue
+cbg_prp_split_task     task and split FIFOs, task records, SGL walk starts and cursors
 cbg_prp_ranges         DSM range list check and single-range reads
 cbg_prp_resolve        task records, PRP list reads, page pieces of a DMA request
 cbg_prp_host_read      host reads into buffer lines, up to 64 tasks in flight
