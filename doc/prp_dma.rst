@@ -153,6 +153,8 @@ cbg_sgl_resolve        walk at DMA time, task contexts with piece FIFOs
 cbg_sgl_host_read      host pieces into buffer lines, one read ID per context
 cbg_sgl_host_write     buffer lines (or zeros) out to host pieces, Bit Buckets skipped
 cbg_prp_write_merge    PRP and SGL write engines onto the one host write channel
+cbg_prp_dma_sgl        the blocks above wired together, with the chunk buffer and host
+                       write ports they share with the PRP engines
 =====================  ================================================================
 
 Cursors

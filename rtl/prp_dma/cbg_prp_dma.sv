@@ -394,217 +394,98 @@ module cbg_prp_dma
 
   // SGL blocks
   if (Cfg.Sgl != 0) begin : g_sgl
-    localparam int unsigned CbWriters = 2;
-    localparam int unsigned CbReaders = 2;
-
-    logic                           walk_ar_valid;
-    haxi_ar_t                       walk_ar;
-    logic                           walk_idle;
-    logic                           to_walk;
-    logic                           to_list;
-    logic       [      SglCtxs-1:0] piece_valid;
-    logic       [      SglCtxs-1:0] read_piece_ready;
-    logic       [      SglCtxs-1:0] write_piece_ready;
-    sgl_piece_t                     piece               [SglCtxs];
-    logic       [              1:0] release_valid;
-    sgl_ctx_t                       release_ctx         [      2];
-    logic                           sgl_list_ar_valid;
-    haxi_ar_t                       sgl_list_ar;
-    logic                           sgl_resolve_idle;
-    logic                           sgl_data_ar_valid;
-    haxi_ar_t                       sgl_data_ar;
-    logic                           sgl_cb_wr_valid;
-    logic                           sgl_cb_wr_ready;
-    cb_wr_req_t                     sgl_cb_wr;
-    sgl_done_t                      read_done;
-    logic                           sgl_read_idle;
-    logic                           sgl_aw_valid;
-    logic                           sgl_aw_ready;
-    haxi_aw_t                       sgl_aw;
-    logic                           sgl_w_valid;
-    logic                           sgl_w_ready;
-    haxi_w_t                        sgl_w;
-    logic                           sgl_b_valid;
-    logic                           sgl_b_ready;
-    haxi_b_t                        sgl_b;
-    logic                           sgl_cb_rd_valid;
-    logic                           sgl_cb_rd_ready;
-    cb_rd_req_t                     sgl_cb_rd;
-    logic                           sgl_cb_rd_rsp_valid;
-    sgl_done_t                      write_done;
-    logic                           sgl_write_idle;
-    logic                           merge_idle;
-    logic                           merge_b_ready;
-    logic       [    CbWriters-1:0] cb_wr_gnt;
-    logic                           cb_wr_gnt_valid;
-    // Requesters are selected by the one-hot grant
+    logic      walk_ar_valid;
+    haxi_ar_t  walk_ar;
+    logic      sgl_list_ar_valid;
+    haxi_ar_t  sgl_list_ar;
+    logic      sgl_data_ar_valid;
+    haxi_ar_t  sgl_data_ar;
+    // Only tag and status are read here, the context is freed inside
     /* verilator lint_off UNUSEDSIGNAL */
-    logic                           cb_wr_gnt_index;
-    logic                           cb_rd_gnt_index;
+    sgl_done_t read_done;
+    sgl_done_t write_done;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic       [    CbReaders-1:0] cb_rd_gnt;
-    logic                           cb_rd_gnt_valid;
-    logic       [CbReadLatency-1:0] cb_rd_sent;
-    logic       [CbReadLatency-1:0] cb_rd_sgl;
+    logic      merge_b_ready;
 
-    // Read data steering by ID range
-    assign to_walk = host_r.id[HostIdW-2:0] - SglWalkFirstId[HostIdW-2:0] < (HostIdW - 1)'(SglWalkIds);
-    assign to_list = host_r.id[HostIdW-2:0] - SglListFirstId[HostIdW-2:0] < (HostIdW - 1)'(SglCtxs);
-    assign to_sgl_data = host_r.id[HostIdW-2:0] - SglDataFirstId[HostIdW-2:0] < (HostIdW - 1)'(SglCtxs);
-    assign to_sgl = to_walk || to_list || to_sgl_data;
-
-    // Walk at task creation
-    cbg_sgl_walk #(
-        .Cfg             (Cfg),
-        .sgl_walk_start_t(sgl_walk_start_t),
-        .sgl_walk_entry_t(sgl_walk_entry_t),
-        .haxi_ar_t       (haxi_ar_t),
-        .haxi_r_t        (haxi_r_t)
-    ) u_sgl_walk (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .start_valid  (walk_start_valid),
-        .start_ready  (walk_start_ready),
-        .start        (walk_start),
-        .entry_avail  (walk_entry_avail),
-        .entry_rd_en  (walk_entry_rd_en),
-        .entry_rd_ns  (walk_entry_rd_ns),
-        .entry_rd_data(walk_entry_rd_data),
-        .entry_pop    (walk_entry_pop),
-        .entry_pop_ns (walk_entry_pop_ns),
-        .ar_valid     (walk_ar_valid),
-        .ar_ready     (ar_gnt[3] && host_ar_ready),
-        .ar           (walk_ar),
-        .r_valid      (r_valid && to_walk),
-        .r            (host_r),
-        .idle         (walk_idle)
-    );
-
-    // Host pieces of SGL tasks
-    cbg_sgl_resolve #(
+    cbg_prp_dma_sgl #(
         .Cfg        (Cfg),
-        .sgl_req_t  (sgl_req_t),
-        .sgl_piece_t(sgl_piece_t),
-        .haxi_ar_t  (haxi_ar_t),
-        .haxi_r_t   (haxi_r_t)
-    ) u_sgl_resolve (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .req_valid    (sgl_req_valid),
-        .req_ready    (sgl_req_ready),
-        .req          (sgl_req),
-        .piece_valid  (piece_valid),
-        .piece_ready  (read_piece_ready | write_piece_ready),
-        .piece        (piece),
-        .release_valid(release_valid),
-        .release_ctx  (release_ctx),
-        .ar_valid     (sgl_list_ar_valid),
-        .ar_ready     (ar_gnt[4] && host_ar_ready),
-        .ar           (sgl_list_ar),
-        .r_valid      (r_valid && to_list),
-        .r            (host_r),
-        .idle         (sgl_resolve_idle)
-    );
-
-    // Host to buffer
-    cbg_sgl_host_read #(
-        .sgl_piece_t(sgl_piece_t),
-        .sgl_done_t (sgl_done_t),
         .haxi_ar_t  (haxi_ar_t),
         .haxi_r_t   (haxi_r_t),
-        .cb_wr_req_t(cb_wr_req_t)
-    ) u_sgl_read (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .piece_valid(piece_valid),
-        .piece_ready(read_piece_ready),
-        .piece      (piece),
-        .ar_valid   (sgl_data_ar_valid),
-        .ar_ready   (ar_gnt[5] && host_ar_ready),
-        .ar         (sgl_data_ar),
-        .r_valid    (r_valid && to_sgl_data),
-        .r_ready    (sgl_data_r_ready),
-        .r          (host_r),
-        .cb_wr_valid(sgl_cb_wr_valid),
-        .cb_wr_ready(sgl_cb_wr_ready),
-        .cb_wr      (sgl_cb_wr),
-        .done_valid (done_req[3]),
-        .done_ready (done_gnt[3] && done_accept),
-        .done       (read_done),
-        .idle       (sgl_read_idle)
-    );
-
-    // Buffer to host
-    cbg_sgl_host_write #(
-        .sgl_piece_t(sgl_piece_t),
-        .sgl_done_t (sgl_done_t),
         .haxi_aw_t  (haxi_aw_t),
         .haxi_w_t   (haxi_w_t),
         .haxi_b_t   (haxi_b_t),
         .cb_rd_req_t(cb_rd_req_t),
-        .cb_rd_rsp_t(cb_rd_rsp_t)
-    ) u_sgl_write (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .piece_valid    (piece_valid),
-        .piece_ready    (write_piece_ready),
-        .piece          (piece),
-        .aw_valid       (sgl_aw_valid),
-        .aw_ready       (sgl_aw_ready),
-        .aw             (sgl_aw),
-        .w_valid        (sgl_w_valid),
-        .w_ready        (sgl_w_ready),
-        .w              (sgl_w),
-        .b_valid        (sgl_b_valid),
-        .b_ready        (sgl_b_ready),
-        .b              (sgl_b),
-        .cb_rd_valid    (sgl_cb_rd_valid),
-        .cb_rd_ready    (sgl_cb_rd_ready),
-        .cb_rd          (sgl_cb_rd),
-        .cb_rd_rsp_valid(sgl_cb_rd_rsp_valid),
-        .cb_rd_rsp      (cb_rd_rsp),
-        .done_valid     (done_req[4]),
-        .done_ready     (done_gnt[4] && done_accept),
-        .done           (write_done),
-        .idle           (sgl_write_idle)
-    );
-
-    // Host writes of both engines
-    cbg_prp_write_merge #(
-        .haxi_aw_t(haxi_aw_t),
-        .haxi_w_t (haxi_w_t),
-        .haxi_b_t (haxi_b_t)
-    ) u_merge (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .prp_aw_valid (prp_aw_valid),
-        .prp_aw_ready (prp_aw_ready),
-        .prp_aw       (prp_aw),
-        .prp_w_valid  (prp_w_valid),
-        .prp_w_ready  (prp_w_ready),
-        .prp_w        (prp_w),
-        .prp_b_valid  (prp_b_valid),
-        .prp_b_ready  (prp_b_ready),
-        .prp_b        (prp_b),
-        .sgl_aw_valid (sgl_aw_valid),
-        .sgl_aw_ready (sgl_aw_ready),
-        .sgl_aw       (sgl_aw),
-        .sgl_w_valid  (sgl_w_valid),
-        .sgl_w_ready  (sgl_w_ready),
-        .sgl_w        (sgl_w),
-        .sgl_b_valid  (sgl_b_valid),
-        .sgl_b_ready  (sgl_b_ready),
-        .sgl_b        (sgl_b),
-        .host_aw_valid(host_aw_valid),
-        .host_aw_ready(host_aw_ready),
-        .host_aw      (host_aw),
-        .host_w_valid (host_w_valid),
-        .host_w_ready (host_w_ready),
-        .host_w       (host_w),
-        .host_b_valid (host_b_valid && running),
-        .host_b_ready (merge_b_ready),
-        .host_b       (host_b),
-        .idle         (merge_idle)
+        .cb_rd_rsp_t(cb_rd_rsp_t),
+        .cb_wr_req_t(cb_wr_req_t)
+    ) u_sgl (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .walk_start_valid   (walk_start_valid),
+        .walk_start_ready   (walk_start_ready),
+        .walk_start         (walk_start),
+        .walk_entry_avail   (walk_entry_avail),
+        .walk_entry_rd_en   (walk_entry_rd_en),
+        .walk_entry_rd_ns   (walk_entry_rd_ns),
+        .walk_entry_rd_data (walk_entry_rd_data),
+        .walk_entry_pop     (walk_entry_pop),
+        .walk_entry_pop_ns  (walk_entry_pop_ns),
+        .sgl_req_valid      (sgl_req_valid),
+        .sgl_req_ready      (sgl_req_ready),
+        .sgl_req            (sgl_req),
+        .walk_ar_valid      (walk_ar_valid),
+        .walk_ar_ready      (ar_gnt[3] && host_ar_ready),
+        .walk_ar            (walk_ar),
+        .list_ar_valid      (sgl_list_ar_valid),
+        .list_ar_ready      (ar_gnt[4] && host_ar_ready),
+        .list_ar            (sgl_list_ar),
+        .data_ar_valid      (sgl_data_ar_valid),
+        .data_ar_ready      (ar_gnt[5] && host_ar_ready),
+        .data_ar            (sgl_data_ar),
+        .r_valid            (r_valid),
+        .r                  (host_r),
+        .r_sgl              (to_sgl),
+        .r_sgl_data         (to_sgl_data),
+        .data_r_ready       (sgl_data_r_ready),
+        .prp_aw_valid       (prp_aw_valid),
+        .prp_aw_ready       (prp_aw_ready),
+        .prp_aw             (prp_aw),
+        .prp_w_valid        (prp_w_valid),
+        .prp_w_ready        (prp_w_ready),
+        .prp_w              (prp_w),
+        .prp_b_valid        (prp_b_valid),
+        .prp_b_ready        (prp_b_ready),
+        .prp_b              (prp_b),
+        .host_aw_valid      (host_aw_valid),
+        .host_aw_ready      (host_aw_ready),
+        .host_aw            (host_aw),
+        .host_w_valid       (host_w_valid),
+        .host_w_ready       (host_w_ready),
+        .host_w             (host_w),
+        .host_b_valid       (host_b_valid && running),
+        .host_b_ready       (merge_b_ready),
+        .host_b             (host_b),
+        .prp_cb_wr_valid    (prp_cb_wr_valid),
+        .prp_cb_wr_ready    (prp_cb_wr_ready),
+        .prp_cb_wr          (prp_cb_wr),
+        .cb_wr_valid        (cb_wr_valid),
+        .cb_wr_ready        (cb_wr_ready),
+        .cb_wr              (cb_wr),
+        .prp_cb_rd_valid    (prp_cb_rd_valid),
+        .prp_cb_rd_ready    (prp_cb_rd_ready),
+        .prp_cb_rd          (prp_cb_rd),
+        .prp_cb_rd_rsp_valid(prp_cb_rd_rsp_valid),
+        .cb_rd_valid        (cb_rd_valid),
+        .cb_rd_ready        (cb_rd_ready),
+        .cb_rd              (cb_rd),
+        .cb_rd_rsp_valid    (cb_rd_rsp_valid),
+        .cb_rd_rsp          (cb_rd_rsp),
+        .read_done_valid    (done_req[3]),
+        .read_done_ready    (done_gnt[3] && done_accept),
+        .read_done          (read_done),
+        .write_done_valid   (done_req[4]),
+        .write_done_ready   (done_gnt[4] && done_accept),
+        .write_done         (write_done),
+        .idle               (sgl_idle)
     );
 
     assign host_b_ready = running && merge_b_ready;
@@ -615,73 +496,9 @@ module cbg_prp_dma
     assign ar_source[4] = sgl_list_ar;
     assign ar_source[5] = sgl_data_ar;
 
-    // DMA responses of the SGL engines, which also free their resolver contexts
+    // DMA responses of the SGL engines
     assign done_source[3] = '{admin: 1'b0, tag: read_done.tag, status: read_done.status};
     assign done_source[4] = '{admin: 1'b0, tag: write_done.tag, status: write_done.status};
-    assign release_valid = {done_gnt[4] && done_accept, done_gnt[3] && done_accept};
-    assign release_ctx[0] = read_done.ctx;
-    assign release_ctx[1] = write_done.ctx;
-
-    // Chunk buffer writes, one line per grant
-    cbg_rr_arb #(
-        .Requesters(CbWriters)
-    ) u_cb_wr_arb (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .req      ({sgl_cb_wr_valid, prp_cb_wr_valid}),
-        .hold     (1'b0),
-        .accept   (cb_wr_ready),
-        .gnt_valid(cb_wr_gnt_valid),
-        .gnt      (cb_wr_gnt),
-        .gnt_index(cb_wr_gnt_index)
-    );
-
-    assign cb_wr_valid = cb_wr_gnt_valid;
-    assign cb_wr = cb_wr_gnt[1] ? sgl_cb_wr : prp_cb_wr;
-    assign prp_cb_wr_ready = cb_wr_gnt[0] && cb_wr_ready;
-    assign sgl_cb_wr_ready = cb_wr_gnt[1] && cb_wr_ready;
-
-    // Chunk buffer reads. A response comes a fixed number of cycles after
-    // its request, so a shift register of the readers steers it back.
-    cbg_rr_arb #(
-        .Requesters(CbReaders)
-    ) u_cb_rd_arb (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .req      ({sgl_cb_rd_valid, prp_cb_rd_valid}),
-        .hold     (1'b0),
-        .accept   (cb_rd_ready),
-        .gnt_valid(cb_rd_gnt_valid),
-        .gnt      (cb_rd_gnt),
-        .gnt_index(cb_rd_gnt_index)
-    );
-
-    assign cb_rd_valid = cb_rd_gnt_valid;
-    assign cb_rd = cb_rd_gnt[1] ? sgl_cb_rd : prp_cb_rd;
-    assign prp_cb_rd_ready = cb_rd_gnt[0] && cb_rd_ready;
-    assign sgl_cb_rd_ready = cb_rd_gnt[1] && cb_rd_ready;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cb_rd_sent <= '0;
-        cb_rd_sgl  <= '0;
-      end else begin
-        cb_rd_sent <= {cb_rd_sent[CbReadLatency-2:0], cb_rd_valid && cb_rd_ready};
-        cb_rd_sgl  <= {cb_rd_sgl[CbReadLatency-2:0], cb_rd_gnt[1]};
-      end
-    end
-
-    assign prp_cb_rd_rsp_valid = cb_rd_rsp_valid && !cb_rd_sgl[CbReadLatency-1];
-    assign sgl_cb_rd_rsp_valid = cb_rd_rsp_valid && cb_rd_sgl[CbReadLatency-1];
-
-    assign sgl_idle = walk_idle && sgl_resolve_idle && sgl_read_idle && sgl_write_idle && merge_idle &&
-        cb_rd_sent == '0;
-
-`ifndef SYNTHESIS
-    // Chunk buffer read responses
-    assert property (@(posedge clk) disable iff (!rst_n) cb_rd_rsp_valid |-> cb_rd_sent[CbReadLatency-1])
-    else $error("chunk buffer read response with no request");
-`endif
   end else begin : g_prp_only
     assign walk_start_ready    = 1'b0;
     assign walk_entry_avail    = '0;

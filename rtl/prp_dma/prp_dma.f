@@ -12,4 +12,5 @@ rtl/prp_dma/cbg_sgl_resolve.sv
 rtl/prp_dma/cbg_sgl_host_read.sv
 rtl/prp_dma/cbg_sgl_host_write.sv
 rtl/prp_dma/cbg_prp_write_merge.sv
+rtl/prp_dma/cbg_prp_dma_sgl.sv
 rtl/prp_dma/cbg_prp_dma.sv
