@@ -1,8 +1,18 @@
 // Unit testbench of cbg_prp_dma with cbg_chunk_buf
-module tb_prp_dma;
+module tb_prp_dma #(
+    parameter int unsigned Sgl = 0
+);
   import cbg_pkg::*;
+  import cbg_sgl_pkg::*;
 
-  localparam cbg_cfg_t Cfg = CbgCfgLayout;
+  function automatic cbg_cfg_t layout_cfg(int unsigned sgl);
+    cbg_cfg_t cfg;
+    cfg = CbgCfgLayout;
+    cfg.Sgl = sgl;
+    return cfg;
+  endfunction
+
+  localparam cbg_cfg_t Cfg = layout_cfg(Sgl);
   localparam int unsigned Ns = Cfg.NumNs;
   localparam int unsigned Tags = Cfg.NumTags;
   localparam int unsigned Watchdog = 400000;
@@ -191,11 +201,13 @@ module tb_prp_dma;
   string test_name;
   int unsigned seed;
   int errors = 0;
+  bit trace;
   int host_min_latency = 4;
   int host_max_latency = 60;
   int backpressure = 1;
   int task_ready_pct = 80;
   int range_extra_latency = 0;
+  int list_extra_latency = 0;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -224,6 +236,106 @@ module tb_prp_dma;
   function automatic longint unsigned new_page();
     next_page += 64'h1000 * urand(1, 3);
     return next_page;
+  endfunction
+
+  // Memory of SGL commands. Lists and data blocks have regions of their own,
+  // and every list beat and data beat knows the command that named it.
+  localparam longint unsigned PrpBase = 64'h0000_0010_0000_0000;
+  localparam longint unsigned SglListBase = 64'h0000_0030_0000_0000;
+  localparam longint unsigned SglDataBase = 64'h0000_0040_0000_0000;
+  localparam longint unsigned SglDataEnd = 64'h0000_0050_0000_0000;
+
+  longint unsigned sgl_list_next = SglListBase;
+  longint unsigned sgl_data_next = SglDataBase;
+  int list_beat_owner[longint unsigned];
+  int data_beat_owner[longint unsigned];
+  longint unsigned sgl_writable[longint unsigned];
+
+  function automatic bit in_list_region(longint unsigned addr);
+    return addr >= SglListBase && addr < SglDataBase;
+  endfunction
+
+  function automatic bit in_data_region(longint unsigned addr);
+    return addr >= SglDataBase && addr < SglDataEnd;
+  endfunction
+
+  function automatic bit sgl_read_id(int id);
+    return id >= int'(SglWalkFirstId) && id < int'(SglDataFirstId) + int'(SglCtxs);
+  endfunction
+
+  function automatic bit list_read_id(int id);
+    return id >= int'(SglWalkFirstId) && id < int'(SglDataFirstId);
+  endfunction
+
+  function automatic bit sgl_write_id(int id);
+    return id >= int'(SglWriteFirstId) && id < int'(SglWriteFirstId) + int'(SglCtxs);
+  endfunction
+
+  // Data reads of SGL tasks in issue order, for the error mark test
+  typedef struct {
+    int id;
+    int slot;
+  } data_read_t;
+
+  data_read_t data_read_log[$];
+
+  // Host side of an SGL read: the list reads use the walker and resolver IDs
+  // and stay inside the segments, data reads use the data IDs
+  function automatic void check_sgl_read(int id, longint unsigned addr, int beats);
+    longint unsigned beat;
+    beat = addr & ~64'h3f;
+    if (in_list_region(addr)) begin
+      if (!list_read_id(id)) begin
+        $error("list read at %h on ID %0d", addr, id);
+        errors++;
+      end
+      for (int i = 0; i < beats; i++) begin
+        if (!list_beat_owner.exists(beat + 64 * i)) begin
+          $error("list read at %h outside every segment", beat + 64 * i);
+          errors++;
+        end
+      end
+    end else if (in_data_region(addr)) begin
+      if (id < int'(SglDataFirstId) || id >= int'(SglDataFirstId) + int'(SglCtxs)) begin
+        $error("SGL data read at %h on ID %0d", addr, id);
+        errors++;
+      end
+      if (data_beat_owner.exists(beat)) data_read_log.push_back('{id, data_beat_owner[beat]});
+    end else if (sgl_read_id(id)) begin
+      $error("read on SGL ID %0d at %h outside SGL memory", id, addr);
+      errors++;
+    end
+    if (addr < PrpBase || addr >= SglDataEnd) begin
+      $error("read at %h, which no command names", addr);
+      errors++;
+    end
+  endfunction
+
+  function automatic void check_sgl_write(int id, longint unsigned addr);
+    if (in_list_region(addr)) begin
+      $error("write into an SGL list at %h", addr);
+      errors++;
+    end else if (in_data_region(addr)) begin
+      if (!sgl_write_id(id)) begin
+        $error("SGL data write at %h on ID %0d", addr, id);
+        errors++;
+      end
+    end else if (sgl_write_id(id)) begin
+      $error("write on SGL ID %0d at %h outside SGL memory", id, addr);
+      errors++;
+    end
+    if (addr < PrpBase || addr >= SglDataEnd) begin
+      $error("write at %h, which no command names", addr);
+      errors++;
+    end
+  endfunction
+
+  // Only the Data Block bytes of SGL reads may be written
+  function automatic bit sgl_byte_writable(longint unsigned addr);
+    longint unsigned beat;
+    beat = addr & ~64'h3f;
+    if (!sgl_writable.exists(beat)) return 0;
+    return sgl_writable[beat][addr&63];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -271,11 +383,13 @@ module tb_prp_dma;
         burst.sent = 0;
         burst.ready_at = cycle + urand(host_min_latency, host_max_latency);
         if (host_ar.id >= 126) burst.ready_at += range_extra_latency;
+        if (list_read_id(host_ar.id)) burst.ready_at += list_extra_latency;
         burst.error = bad_read_page.exists(host_ar.addr >> 12);
         if (((host_ar.addr & 64'hfff) + 64 * host_ar.len) >= 4096 + (host_ar.addr & 63)) begin
           $error("read burst crosses a page: %h len %0d", host_ar.addr, host_ar.len);
           errors++;
         end
+        check_sgl_read(host_ar.id, host_ar.addr, host_ar.len + 1);
         rd_q.push_back(burst);
       end
       host_ar_ready <= backpressure ? ($urandom % 4 != 0) : 1'b1;
@@ -337,6 +451,7 @@ module tb_prp_dma;
         burst.addr = host_aw.addr;
         burst.beats = host_aw.len + 1;
         burst.error = bad_write_page.exists(host_aw.addr >> 12);
+        check_sgl_write(host_aw.id, host_aw.addr);
         aw_q.push_back(burst);
       end
       // W may run ahead of its AW, so beats wait here for their burst
@@ -350,6 +465,10 @@ module tb_prp_dma;
           if (beat.strb[b]) begin
             if (base + b < aw_q[0].addr || ((base + b) >> 12) != (aw_q[0].addr >> 12)) begin
               $error("strobe outside the burst at %h", base + b);
+              errors++;
+            end
+            if (in_data_region(base + b) && !sgl_byte_writable(base + b)) begin
+              $error("write to host byte %h, which no Data Block of a read names", base + b);
               errors++;
             end
             if (!aw_q[0].error) mem[base+b] = beat.data[8*b+:8];
@@ -385,6 +504,16 @@ module tb_prp_dma;
   // ---------------------------------------------------------------------------
   // Reference model of a command
   // ---------------------------------------------------------------------------
+  // Transfer bytes laid on one Data Block or Bit Bucket, with the count of
+  // list descriptors taken up to it
+  typedef struct {
+    longint unsigned start;
+    longint unsigned length;
+    longint unsigned addr;
+    bit bucket;
+    int count;
+  } sgl_extent_t;
+
   typedef struct {
     cmd_t c;
     longint unsigned pages[$];
@@ -394,6 +523,13 @@ module tb_prp_dma;
     status_t split_status;
     int task_count;
     bit done;
+    int responses;
+    int planned;
+    sgl_extent_t extents[$];
+    bit walk_fails;
+    status_t walk_status;
+    longint unsigned walk_fail_at;
+    int walk_fail_count;
   } cmd_rec_t;
 
   typedef struct {
@@ -402,6 +538,7 @@ module tb_prp_dma;
     task_kind_e kind;
     int xfer_offset;
     int length;
+    status_t sgl_status;
   } exp_task_t;
 
   cmd_rec_t cmds[int];
@@ -489,6 +626,7 @@ module tb_prp_dma;
     longint unsigned first;
     longint unsigned last;
     int npages;
+    if (cmds[slot].c.sgl) return t.sgl_status;
     npages = cmds[slot].pages.size();
     first  = ((cmds[slot].c.prp1 & 64'hfff) + t.xfer_offset) / 4096;
     last   = ((cmds[slot].c.prp1 & 64'hfff) + t.xfer_offset + t.length - 1) / 4096;
@@ -503,6 +641,743 @@ module tb_prp_dma;
       if (p != 0 && npages > 2 && cmds[slot].bad_entry == int'(p) - 1) return StsInvalidPrpOffset;
     end
     return StsSuccess;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SGL lists: builder, reference walk and expected results
+  // ---------------------------------------------------------------------------
+  localparam int FaultNone = 0;
+  localparam int FaultType = 1;
+  localparam int FaultSubtype = 2;
+  localparam int FaultBucket = 3;
+  localparam int FaultGranAddr = 4;
+  localparam int FaultGranLength = 5;
+  localparam int FaultSegAlign = 6;
+  localparam int FaultSegLength = 7;
+  localparam int FaultSegZero = 8;
+  localparam int FaultSegMiddle = 9;
+  localparam int FaultSegInLast = 10;
+  localparam int FaultShort = 11;
+  localparam int FaultLoop = 12;
+  localparam int FaultByteFree = 13;
+  localparam int FaultListAxi = 14;
+  localparam int FaultDataAxi = 15;
+  localparam int Faults = 16;
+
+  // Where a fault goes: anywhere, before the last task (found by the walk at
+  // task creation), in the last task (found at DMA time), or at byte 0
+  localparam int WhereAny = 0;
+  localparam int WhereCreation = 1;
+  localparam int WhereLast = 2;
+  localparam int WhereFirst = 3;
+
+  localparam int Sgl1List = 0;
+  localparam int Sgl1Data = 1;
+  localparam int Sgl1Bucket = 2;
+
+  typedef struct {
+    int sgl1;
+    int style;
+    int max_items;
+    bit final_last;
+    bit buckets;
+    bit zeros;
+    bit extra;
+    int fault;
+    int where;
+  } sgl_shape_t;
+
+  // One descriptor of the list being built. A pointer names the segment it
+  // leads to, and its address and length are filled in once segments are placed.
+  typedef struct {
+    logic [3:0] sgl_type;
+    logic [3:0] subtype;
+    longint unsigned addr;
+    longint unsigned length;
+    int seg;
+    int item;
+    int target;
+    int addr_skew;
+    bit own_length;
+  } sgl_item_t;
+
+  sgl_item_t sgl_items[$];
+  int seg_start[$];
+  sgl_item_t plan[$];
+  sgl_item_t plan_sgl1;
+  int plan_segs;
+  bit plan_bad[int];
+  int alloc_slot;
+  int fault_item;
+  longint unsigned fault_pos;
+
+  // Coverage of the shapes the random builder made
+  int shape_seen[string];
+
+  function automatic void note_shape(string name);
+    if (shape_seen.exists(name)) shape_seen[name]++;
+    else shape_seen[name] = 1;
+  endfunction
+
+  function automatic sgl_desc_t make_desc(logic [3:0] sgl_type, longint unsigned addr,
+                                          longint unsigned length);
+    sgl_desc_t desc;
+    desc = '0;
+    desc.sgl_type = sgl_type;
+    desc.subtype = SglSubAddress;
+    desc.addr = addr;
+    desc.length = 32'(length);
+    return desc;
+  endfunction
+
+  function automatic void desc_wr(longint unsigned addr, sgl_desc_t desc);
+    for (int i = 0; i < 16; i++) mem[addr+i] = desc[8*i+:8];
+  endfunction
+
+  function automatic sgl_desc_t desc_rd(longint unsigned addr);
+    sgl_desc_t desc;
+    for (int i = 0; i < 16; i++) desc[8*i+:8] = mem_rd(addr + i);
+    return desc;
+  endfunction
+
+  function automatic sgl_item_t data_item(logic [3:0] sgl_type, longint unsigned addr,
+                                          longint unsigned length);
+    sgl_item_t item;
+    item.sgl_type = sgl_type;
+    item.subtype = SglSubAddress;
+    item.addr = addr;
+    item.length = length;
+    item.seg = 0;
+    item.item = -1;
+    item.target = -1;
+    item.addr_skew = 0;
+    item.own_length = 0;
+    return item;
+  endfunction
+
+  function automatic sgl_item_t pointer_item(logic [3:0] sgl_type, int target, int seg);
+    sgl_item_t item;
+    item = data_item(sgl_type, 0, 0);
+    item.target = target;
+    item.seg = seg;
+    return item;
+  endfunction
+
+  // Data block at a dword offset after a gap that no piece names. Some blocks
+  // start just before a page end so that they cross it.
+  function automatic longint unsigned sgl_data_alloc(longint unsigned length);
+    longint unsigned addr;
+    longint unsigned page_end;
+    addr = sgl_data_next + 4 * urand(1, 24);
+    page_end = ((addr >> 12) + 1) << 12;
+    if (page_end - addr > 256 && $urandom % 4 == 0) addr = page_end - 4 * urand(1, 64);
+    sgl_data_next = addr + length;
+    for (longint unsigned beat = addr & ~64'h3f; beat < addr + length; beat += 64)
+    data_beat_owner[beat] = alloc_slot;
+    return addr;
+  endfunction
+
+  // Data block alone in a page, so that the page can answer with an error
+  function automatic longint unsigned sgl_data_alloc_page(longint unsigned length);
+    longint unsigned addr;
+    addr = (((sgl_data_next >> 12) + 1) << 12) + 4 * urand(0, 15);
+    sgl_data_next = ((addr + length + 4095) >> 12) << 12;
+    for (longint unsigned beat = addr & ~64'h3f; beat < addr + length; beat += 64)
+    data_beat_owner[beat] = alloc_slot;
+    return addr;
+  endfunction
+
+  // Room for a segment at a qword offset, in beats of its own. A bad segment
+  // gets a page of its own that answers reads with an error.
+  function automatic longint unsigned sgl_list_alloc(int count, bit bad);
+    longint unsigned addr;
+    longint unsigned bytes;
+    longint unsigned page_end;
+    bytes = 16 * count;
+    if (bad) begin
+      addr = (((sgl_list_next >> 12) + 1) << 12) + 8 * urand(0, 15);
+      if ((addr & 64'hfff) + bytes > 4096) $fatal(1, "bad segment of %0d descriptors", count);
+      bad_read_page[addr>>12] = 1;
+      sgl_list_next = ((addr >> 12) + 1) << 12;
+    end else begin
+      addr = ((sgl_list_next + 63) & ~64'h3f) + 64 * urand(0, 2) + 8 * urand(0, 7);
+      page_end = ((addr >> 12) + 1) << 12;
+      if (page_end - addr > 128 && $urandom % 4 == 0) addr = page_end - 8 * urand(1, 12);
+      sgl_list_next = addr + bytes;
+    end
+    for (longint unsigned beat = addr & ~64'h3f; beat < addr + bytes; beat += 64)
+    list_beat_owner[beat] = alloc_slot;
+    return addr;
+  endfunction
+
+  // Data Blocks, and Bit Buckets for reads, describing at least total bytes
+  function automatic void sgl_make_items(longint unsigned total, bit read, sgl_shape_t shape);
+    longint unsigned described;
+    sgl_items.delete();
+    described = 0;
+    while (described < total) begin
+      longint unsigned length;
+      case (shape.style)
+        0: length = 4 * urand(1, 4096);
+        1: length = 4 * urand(1, 40);
+        default: length = ($urandom % 2) ? 4 * urand(1, 64) : 4 * urand(1, 2048);
+      endcase
+      if (shape.zeros && $urandom % 8 == 0) begin
+        sgl_items.push_back(data_item(
+                            ($urandom % 2 && shape.buckets && read) ? SglBitBucket : SglDataBlock,
+                            4 * longint'($urandom),
+                            0
+                            ));
+        sgl_items[$].addr = sgl_data_alloc(0);
+        note_shape("zero length");
+      end
+      if (shape.buckets && read && $urandom % 5 == 0) begin
+        // A Bit Bucket address is never used, so it points nowhere
+        sgl_items.push_back(data_item(
+                            SglBitBucket, 64'hbb00_0000_0000_0001 + longint'($urandom), length));
+        note_shape("bit bucket");
+      end else begin
+        sgl_items.push_back(data_item(SglDataBlock, sgl_data_alloc(length), length));
+      end
+      described += length;
+    end
+    if (shape.extra && $urandom % 2 == 0) begin
+      repeat (urand(
+          1, 2
+      )) begin
+        longint unsigned length;
+        length = 4 * urand(1, 300);
+        sgl_items.push_back(data_item(SglDataBlock, sgl_data_alloc(length), length));
+      end
+      note_shape("past the transfer");
+    end
+  endfunction
+
+  // Transfer offset of every item
+  function automatic longint unsigned item_pos(int index);
+    longint unsigned pos;
+    pos = 0;
+    for (int i = 0; i < index; i++) pos += sgl_items[i].length;
+    return pos;
+  endfunction
+
+  function automatic bit on_boundary(int slot, longint unsigned pos);
+    for (int k = 1; k < expected[slot].size(); k++) begin
+      if (pos == longint'(expected[slot][k].xfer_offset)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Pick the item a fault goes in front of, splitting an item where needed,
+  // so that the fault sits at transfer offset fault_pos in the wanted region
+  // and never on a task boundary
+  function automatic bit pick_fault_item(int slot, int where, longint unsigned total, bit mid_line);
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned pos;
+    int n;
+    int candidates[$];
+    n = expected[slot].size();
+    if (where == WhereFirst) begin
+      fault_item = 0;
+      fault_pos  = 0;
+      return 1;
+    end
+    low  = 0;
+    high = total - 1;
+    if (where == WhereCreation) begin
+      if (n < 2) return 0;
+      high = expected[slot][n-1].xfer_offset - 1;
+    end else if (where == WhereLast && n > 1) begin
+      low = expected[slot][n-1].xfer_offset + 1;
+    end
+    if (mid_line) low = (low < 4) ? 4 : low;
+    pos = 0;
+    foreach (sgl_items[i]) begin
+      if (pos >= low && pos <= high && !on_boundary(slot, pos) && (!mid_line || pos % 64 != 0))
+        candidates.push_back(i);
+      pos += sgl_items[i].length;
+    end
+    if (candidates.size() == 0 || $urandom % 2 == 0) begin
+      // Split the item that holds a random dword offset of the region
+      longint unsigned cut;
+      int index;
+      cut = (low + 3) & ~64'h3;
+      if (cut > high) return 0;
+      cut += 4 * (longint'($urandom) % ((high - cut) / 4 + 1));
+      if (on_boundary(slot, cut) || (mid_line && cut % 64 == 0)) return 0;
+      pos   = 0;
+      index = -1;
+      foreach (sgl_items[i]) begin
+        if (index < 0 && cut > pos && cut < pos + sgl_items[i].length) index = i;
+        if (index < 0) pos += sgl_items[i].length;
+      end
+      if (index < 0) return 0;
+      begin
+        sgl_item_t head;
+        sgl_item_t tail;
+        head = sgl_items[index];
+        tail = sgl_items[index];
+        head.length = cut - pos;
+        tail.length = sgl_items[index].length - head.length;
+        if (tail.sgl_type == SglDataBlock) tail.addr = head.addr + head.length;
+        sgl_items[index] = head;
+        sgl_items.insert(index + 1, tail);
+        fault_item = index + 1;
+      end
+    end else begin
+      fault_item = candidates[urand(0, candidates.size()-1)];
+    end
+    fault_pos = item_pos(fault_item);
+    return 1;
+  endfunction
+
+  // Segment starts: random cuts of at most max_items items (0 for one
+  // segment), and the cuts a fault needs
+  function automatic void sgl_cut(int count, int max_items, int force_at, int last_from);
+    int at;
+    seg_start.delete();
+    seg_start.push_back(0);
+    at = 0;
+    while (max_items != 0 && at + max_items < count) begin
+      at += urand(1, max_items);
+      if (at < count) seg_start.push_back(at);
+    end
+    if (force_at >= 0) begin
+      int place;
+      place = seg_start.size();
+      for (int s = 0; s < seg_start.size(); s++) begin
+        if (seg_start[s] > force_at && place == seg_start.size()) place = s;
+      end
+      // A fault at item 0 gets an empty first segment, so that the pointer
+      // in front of it is a list descriptor and not SGL1
+      seg_start.insert(place, force_at);
+    end
+    if (last_from >= 0) begin
+      while (seg_start.size() > 1 && seg_start[$] > last_from) void'(seg_start.pop_back());
+    end
+  endfunction
+
+  // Lay items out as SGL1 and segments
+  function automatic void sgl_lay_out(int sgl1, bit final_last);
+    plan.delete();
+    plan_bad.delete();
+    if (sgl1 != Sgl1List) begin
+      plan_sgl1 = sgl_items[0];
+      plan_segs = 0;
+      return;
+    end
+    plan_segs = seg_start.size();
+    for (int s = 0; s < plan_segs; s++) begin
+      int last;
+      last = (s + 1 < plan_segs) ? seg_start[s+1] : sgl_items.size();
+      for (int i = seg_start[s]; i < last; i++) begin
+        sgl_item_t item;
+        item = sgl_items[i];
+        item.seg = s;
+        item.item = i;
+        plan.push_back(item);
+      end
+      if (s + 1 < plan_segs) begin
+        plan.push_back(pointer_item(
+                       (s + 2 == plan_segs && final_last) ? SglLastSegment : SglSegment, s + 1, s));
+      end
+    end
+    plan_sgl1 = pointer_item((plan_segs == 1 && final_last) ? SglLastSegment : SglSegment, 0, -1);
+  endfunction
+
+  function automatic int plan_index(int item);
+    foreach (plan[i]) if (plan[i].item == item) return i;
+    return -1;
+  endfunction
+
+  // Index in the plan of the pointer that leads to segment seg, -1 for SGL1
+  function automatic int pointer_to(int seg);
+    foreach (plan[i]) if (plan[i].target == seg) return i;
+    return -1;
+  endfunction
+
+  function automatic int new_segment();
+    return plan_segs++;
+  endfunction
+
+  // Put a fault in the plan in front of item fault_item
+  function automatic void sgl_put_fault(int fault, bit read);
+    int at;
+    int seg;
+    int pointer;
+    sgl_item_t item;
+    at = plan_index(fault_item);
+    seg = plan[at].seg;
+    item = data_item(SglDataBlock, sgl_data_alloc(64), 64);
+    item.seg = seg;
+    case (fault)
+      FaultType: begin
+        item.sgl_type = 4'(urand(4, 15));
+        plan.insert(at, item);
+      end
+      FaultSubtype: begin
+        item.subtype  = 4'(urand(1, 15));
+        item.sgl_type = 4'(urand(0, 3));
+        plan.insert(at, item);
+      end
+      FaultBucket: begin
+        item.sgl_type = SglBitBucket;
+        plan.insert(at, item);
+      end
+      FaultGranAddr: begin
+        item.addr += 4'(urand(1, 3));
+        plan.insert(at, item);
+      end
+      FaultGranLength: begin
+        item.length = 64 + urand(1, 3);
+        if (read && $urandom % 2) item.sgl_type = SglBitBucket;
+        plan.insert(at, item);
+      end
+      FaultSegAlign, FaultSegLength, FaultSegZero: begin
+        pointer = pointer_to(seg);
+        if (fault == FaultSegAlign) plan[pointer].addr_skew = 4;
+        if (fault != FaultSegAlign) begin
+          plan[pointer].own_length = 1;
+          plan[pointer].length = (fault == FaultSegZero) ? 0 :
+              16 * urand(1, 4) + 8 * urand(0, 1) + urand(1, 7);
+        end
+      end
+      FaultSegMiddle, FaultSegInLast: begin
+        item = pointer_item(($urandom % 2) ? SglSegment : SglLastSegment, seg, seg);
+        plan.insert(at, item);
+      end
+      FaultLoop: begin
+        int loop;
+        loop = new_segment();
+        pointer = pointer_to(seg);
+        // The loop is entered by a Segment, since a last segment may hold
+        // no Segment descriptor
+        if (pointer < 0) begin
+          plan_sgl1.target   = loop;
+          plan_sgl1.sgl_type = SglSegment;
+        end else begin
+          plan[pointer].target   = loop;
+          plan[pointer].sgl_type = SglSegment;
+        end
+        item = data_item(SglDataBlock, sgl_data_alloc(0), 0);
+        item.seg = loop;
+        plan.push_back(item);
+        plan.push_back(pointer_item(SglSegment, loop, loop));
+      end
+      FaultByteFree: begin
+        sgl_item_t spread[$];
+        int zeros;
+        zeros = urand(2100, 2400);
+        foreach (plan[i]) begin
+          if (i == at) begin
+            repeat (zeros) begin
+              item = data_item(SglDataBlock, 4 * longint'($urandom), 0);
+              item.seg = seg;
+              spread.push_back(item);
+            end
+          end
+          spread.push_back(plan[i]);
+        end
+        plan = spread;
+      end
+      FaultListAxi: plan_bad[seg] = 1;
+      default: ;
+    endcase
+  endfunction
+
+  function automatic sgl_desc_t item_desc(sgl_item_t item, longint unsigned seg_addr[int],
+                                          int seg_count[int]);
+    sgl_desc_t desc;
+    desc = make_desc(item.sgl_type, item.addr, item.length);
+    desc.subtype = item.subtype;
+    if (item.target >= 0) begin
+      desc.addr = seg_addr[item.target] + item.addr_skew;
+      if (!item.own_length) desc.length = 32'(16 * seg_count[item.target]);
+    end
+    return desc;
+  endfunction
+
+  // Place the segments and write the list into host memory
+  function automatic void sgl_write_plan(int slot);
+    int seg_count[int];
+    int seg_fill[int];
+    longint unsigned seg_addr[int];
+    sgl_desc_t sgl1;
+    for (int s = 0; s < plan_segs; s++) begin
+      seg_count[s] = 0;
+      seg_fill[s]  = 0;
+    end
+    foreach (plan[i]) seg_count[plan[i].seg]++;
+    for (int s = 0; s < plan_segs; s++)
+    seg_addr[s] = sgl_list_alloc(seg_count[s], plan_bad.exists(s));
+    foreach (plan[i]) begin
+      int seg;
+      seg = plan[i].seg;
+      desc_wr(seg_addr[seg] + 16 * seg_fill[seg], item_desc(plan[i], seg_addr, seg_count));
+      seg_fill[seg]++;
+    end
+    sgl1 = item_desc(plan_sgl1, seg_addr, seg_count);
+    cmds[slot].c.prp1 = sgl1[63:0];
+    cmds[slot].c.prp2 = sgl1[127:64];
+  endfunction
+
+  // Rules of one descriptor; in_list says it came from a segment
+  function automatic status_t desc_fault(sgl_desc_t desc, bit no_bucket, bit in_list,
+                                         longint unsigned seg_left, bit seg_last);
+    if (desc.subtype != SglSubAddress || desc.sgl_type > SglLastSegment) return StsSglTypeInvalid;
+    if (desc.sgl_type == SglBitBucket && no_bucket) return StsSglTypeInvalid;
+    if (desc.sgl_type == SglDataBlock || desc.sgl_type == SglBitBucket) begin
+      if (desc.length % 4 != 0) return StsSglGranularity;
+      if (desc.sgl_type == SglDataBlock && desc.addr % 4 != 0) return StsSglGranularity;
+      return StsSuccess;
+    end
+    if (desc.addr % 8 != 0 || desc.length == 0 || desc.length % 16 != 0)
+      return StsInvalidSglSegment;
+    if (in_list && (seg_left != 0 || seg_last)) return StsInvalidSglSegment;
+    return StsSuccess;
+  endfunction
+
+  function automatic longint unsigned xfer_bytes(int slot);
+    return longint'(cmds[slot].c.nlb + 1) * (cmds[slot].c.lba_fmt == LbaFmt4k ? 4096 : 512);
+  endfunction
+
+  // Walk of the list in host memory by the descriptor rules, without the
+  // descriptor bounds: the extents of the transfer, and where and how the
+  // walk fails. A list that takes more descriptors than any bound allows is
+  // cut off there as a bound fault.
+  function automatic void sgl_walk(int slot);
+    sgl_desc_t desc;
+    longint unsigned total;
+    longint unsigned pos;
+    longint unsigned next;
+    longint unsigned seg_left;
+    bit seg_last;
+    bit in_list;
+    bit no_bucket;
+    int count;
+    int cap;
+    status_t fault;
+    total = xfer_bytes(slot);
+    cap = int'(total / 2) + 16 + int'(SglTaskDescBound) + 4;
+    no_bucket = cmds[slot].c.kind != KindRead;
+    cmds[slot].extents.delete();
+    cmds[slot].walk_fails = 0;
+    desc = {cmds[slot].c.prp2, cmds[slot].c.prp1};
+    pos = 0;
+    count = 0;
+    next = 0;
+    seg_left = 0;
+    seg_last = 1;
+    in_list = 0;
+    forever begin
+      fault = desc_fault(desc, no_bucket, in_list, seg_left, seg_last);
+      if (fault != StsSuccess) begin
+        walk_fail(slot, fault, pos, count);
+        return;
+      end
+      if (desc.sgl_type == SglDataBlock || desc.sgl_type == SglBitBucket) begin
+        if (desc.length != 0) begin
+          sgl_extent_t extent;
+          extent.start  = pos;
+          extent.length = (desc.length < total - pos) ? desc.length : total - pos;
+          extent.addr   = desc.addr;
+          extent.bucket = desc.sgl_type == SglBitBucket;
+          extent.count  = count;
+          cmds[slot].extents.push_back(extent);
+          pos += extent.length;
+          if (pos == total) return;
+        end
+      end else begin
+        next = desc.addr;
+        seg_left = desc.length / 16;
+        seg_last = desc.sgl_type == SglLastSegment;
+        in_list = 1;
+      end
+      if (!in_list || seg_left == 0) begin
+        walk_fail(slot, StsDataSglLength, pos, count);
+        return;
+      end
+      count++;
+      if (count > cap) begin
+        walk_fail(slot, StsInvalidSglCount, pos, count);
+        return;
+      end
+      if (bad_read_page.exists(next >> 12)) begin
+        walk_fail(slot, StsDataTransferError, pos, count);
+        return;
+      end
+      desc = desc_rd(next);
+      next += 16;
+      seg_left--;
+    end
+  endfunction
+
+  function automatic void walk_fail(int slot, status_t status, longint unsigned pos, int count);
+    cmds[slot].walk_fails = 1;
+    cmds[slot].walk_status = status;
+    cmds[slot].walk_fail_at = pos;
+    cmds[slot].walk_fail_count = count;
+  endfunction
+
+  // Descriptor count of the extent that holds transfer byte x, -1 when the
+  // walk failed before it
+  function automatic int count_at(int slot, longint unsigned x);
+    int low;
+    int high;
+    low  = 0;
+    high = cmds[slot].extents.size() - 1;
+    if (high < 0) return -1;
+    while (low < high) begin
+      int middle;
+      middle = (low + high + 1) / 2;
+      if (cmds[slot].extents[middle].start <= x) low = middle;
+      else high = middle - 1;
+    end
+    if (cmds[slot].extents[low].start <= x &&
+        x < cmds[slot].extents[low].start + cmds[slot].extents[low].length)
+      return cmds[slot].extents[low].count;
+    return -1;
+  endfunction
+
+  // AXI error on a data page of the task's own bytes
+  function automatic bit data_page_error(int slot, longint unsigned first, longint unsigned last);
+    foreach (cmds[slot].extents[i]) begin
+      sgl_extent_t extent;
+      longint unsigned low;
+      longint unsigned high;
+      extent = cmds[slot].extents[i];
+      if (extent.bucket || extent.start >= last || extent.start + extent.length <= first) continue;
+      low = extent.addr + ((first > extent.start) ? first - extent.start : 0);
+      high = extent.addr + ((last < extent.start + extent.length) ? last - extent.start : extent.length);
+      for (longint unsigned page = low >> 12; page <= (high - 1) >> 12; page++) begin
+        if (cmds[slot].c.kind == KindWrite && bad_read_page.exists(page)) return 1;
+        if (cmds[slot].c.kind == KindRead && bad_write_page.exists(page)) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Outcome of both walks under one reading of two points the rules leave
+  // open: whether a cursor at a descriptor's end moves on to the descriptor
+  // holding the next byte (ahead), and whether the resolver counts a task's
+  // first descriptor again (again). Lists whose results differ between the
+  // readings are not used.
+  function automatic string sgl_outcome(int slot, bit ahead, bit again, bit apply);
+    int n;
+    int created;
+    int bound;
+    status_t split;
+    status_t dma[$];
+    string text;
+    longint unsigned total;
+    n = expected[slot].size();
+    total = xfer_bytes(slot);
+    bound = int'(total / 2) + 16;
+    created = 1;
+    split = StsSuccess;
+    for (int k = 1; k < n; k++) begin
+      longint unsigned x;
+      int count;
+      x = expected[slot][k].xfer_offset;
+      count = count_at(slot, ahead ? x : x - 1);
+      if (count < 0) begin
+        split = (cmds[slot].walk_fail_count > bound) ? StsInvalidSglCount : cmds[slot].walk_status;
+        break;
+      end
+      if (count > bound) begin
+        split = StsInvalidSglCount;
+        break;
+      end
+      created++;
+    end
+    // The walk at task creation goes on to the transfer's last byte
+    if (n > 1 && created == n) begin
+      int count;
+      count = count_at(slot, total - 1);
+      if (count < 0) begin
+        split = (cmds[slot].walk_fail_count > bound) ? StsInvalidSglCount : cmds[slot].walk_status;
+      end else if (count > bound) begin
+        split = StsInvalidSglCount;
+      end
+    end
+    for (int j = 0; j < created; j++) begin
+      longint unsigned first;
+      longint unsigned last;
+      int start;
+      int count;
+      int used;
+      status_t status;
+      first = expected[slot][j].xfer_offset;
+      last  = (j + 1 < n) ? expected[slot][j+1].xfer_offset : total;
+      start = (j == 0) ? 0 : count_at(slot, ahead ? first : first - 1) - int'(again);
+      count = count_at(slot, last - 1);
+      if (count < 0) begin
+        used   = cmds[slot].walk_fail_count - start;
+        status = (used > int'(SglTaskDescBound)) ? StsInvalidSglCount : cmds[slot].walk_status;
+      end else begin
+        used   = count - start;
+        status = (used > int'(SglTaskDescBound)) ? StsInvalidSglCount : StsSuccess;
+      end
+      if (status == StsSuccess && data_page_error(slot, first, last)) status = StsDataTransferError;
+      dma.push_back(status);
+    end
+    text = $sformatf("%0d %h", created, split);
+    foreach (dma[j]) text = {text, $sformatf(" %h", dma[j])};
+    if (apply) begin
+      cmds[slot].split_status = split;
+      foreach (dma[j]) expected[slot][j].sgl_status = dma[j];
+      while (expected[slot].size() > created) void'(expected[slot].pop_back());
+    end
+    return text;
+  endfunction
+
+  // Expected splits and DMA statuses of an SGL command from its list. Returns 0
+  // when the result depends on a reading the rules leave open.
+  function automatic bit sgl_expect(int slot);
+    string first;
+    sgl_walk(slot);
+    first = sgl_outcome(slot, 0, 0, 0);
+    for (int reading = 1; reading < 4; reading++) begin
+      if (sgl_outcome(slot, reading[0], reading[1], 0) != first) return 0;
+    end
+    void'(sgl_outcome(slot, 0, 0, 1));
+    return 1;
+  endfunction
+
+  // Host bytes that an SGL read may write
+  function automatic void sgl_allow_writes(int slot);
+    foreach (cmds[slot].extents[i]) begin
+      sgl_extent_t extent;
+      extent = cmds[slot].extents[i];
+      if (extent.bucket) continue;
+      for (longint unsigned addr = extent.addr; addr < extent.addr + extent.length; addr++) begin
+        longint unsigned beat;
+        beat = addr & ~64'h3f;
+        if (!sgl_writable.exists(beat)) sgl_writable[beat] = 0;
+        sgl_writable[beat][addr&63] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Host address of transfer byte x; 0 for a Bit Bucket byte
+  function automatic bit xfer_addr(int slot, longint unsigned x, output longint unsigned addr);
+    int low;
+    int high;
+    if (!cmds[slot].c.sgl) begin
+      addr = host_addr(slot, int'(x));
+      return 1;
+    end
+    low  = 0;
+    high = cmds[slot].extents.size() - 1;
+    while (low < high) begin
+      int middle;
+      middle = (low + high + 1) / 2;
+      if (cmds[slot].extents[middle].start <= x) low = middle;
+      else high = middle - 1;
+    end
+    addr = cmds[slot].extents[low].addr + x - cmds[slot].extents[low].start;
+    return !cmds[slot].extents[low].bucket;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -720,9 +1595,16 @@ module tb_prp_dma;
                    cmds[slot].task_count);
             errors++;
           end
-          if (cmds[slot].split_status == StsSuccess && expected[slot].size() != 0) begin
+          if ((cmds[slot].split_status == StsSuccess || cmds[slot].c.sgl) &&
+              expected[slot].size() != 0) begin
             $error("slot %0d split with %0d expected tasks missing", slot, expected[slot].size());
             errors++;
+          end
+          if (cmds[slot].c.sgl) begin
+            // Only a command of several chunks has a walk at task creation
+            if (cmds[slot].planned > 1) check_list_reads(slot, 1, "split");
+            if (cmds[slot].responses == cmds[slot].task_count && dma_kind(cmds[slot].c.kind))
+              check_list_reads(slot, 0, "command end");
           end
           cmds[slot].done = 1;
         end
@@ -785,6 +1667,7 @@ module tb_prp_dma;
 
   // DMA requester: one request per task, issued as tasks arrive
   bit zero_host_reads = 0;
+  bit force_zero_host = 0;
 
   always begin
     @(posedge clk);
@@ -805,7 +1688,7 @@ module tb_prp_dma;
             end
           end
         end
-        p.op = (zero_host_reads && $urandom % 2 == 0) ? DmaZeroHost : DmaToHost;
+        p.op = (force_zero_host || (zero_host_reads && $urandom % 2 == 0)) ? DmaZeroHost : DmaToHost;
       end else begin
         p.op = DmaToBuffer;
       end
@@ -831,8 +1714,86 @@ module tb_prp_dma;
 
   always @(posedge clk) begin
     if (rst_n && dma_rsp_valid && dma_rsp_ready) begin
+      int slot;
       check_q.push_back(by_tag[dma_rsp.tag].t);
       check_status.push_back(dma_rsp.status);
+      slot = by_tag[dma_rsp.tag].slot;
+      cmds[slot].responses++;
+      if (cmds[slot].c.sgl && cmds[slot].done && cmds[slot].responses == cmds[slot].task_count)
+        check_list_reads(slot, 0, "last DMA response");
+    end
+  end
+
+  function automatic bit dma_kind(task_kind_e kind);
+    return kind == KindRead || kind == KindWrite;
+  endfunction
+
+  // A command ends only after every list read issued for it has returned
+  function automatic void check_list_reads(int slot, bit walker_only, string name);
+    foreach (rd_q[i]) begin
+      longint unsigned beat;
+      beat = rd_q[i].addr & ~64'h3f;
+      if (!list_read_id(rd_q[i].id)) continue;
+      if (walker_only && rd_q[i].id >= int'(SglListFirstId)) continue;
+      if (list_beat_owner.exists(beat) && list_beat_owner[beat] == slot) begin
+        $error("slot %0d: %s with a list read at %h still out", slot, name, rd_q[i].addr);
+        errors++;
+      end
+    end
+  endfunction
+
+  // Host address and write data held until taken
+  bit ar_waiting = 0;
+  bit aw_waiting = 0;
+  bit w_waiting = 0;
+  haxi_ar_t ar_held;
+  haxi_aw_t aw_held;
+  haxi_w_t w_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_waiting <= 0;
+      aw_waiting <= 0;
+      w_waiting  <= 0;
+    end else begin
+      if (ar_waiting && (!host_ar_valid || host_ar != ar_held)) begin
+        $error("host AR (ID %0d at %h) withdrawn or changed to ID %0d at %h before it was taken",
+               ar_held.id, ar_held.addr, host_ar.id, host_ar.addr);
+        errors++;
+      end
+      if (aw_waiting && (!host_aw_valid || host_aw != aw_held)) begin
+        $error("host AW (ID %0d at %h) withdrawn or changed to ID %0d at %h before it was taken",
+               aw_held.id, aw_held.addr, host_aw.id, host_aw.addr);
+        errors++;
+      end
+      if (w_waiting && (!host_w_valid || host_w != w_held)) begin
+        $error("host W withdrawn or changed before it was taken");
+        errors++;
+      end
+      ar_waiting <= host_ar_valid && !host_ar_ready;
+      aw_waiting <= host_aw_valid && !host_aw_ready;
+      w_waiting <= host_w_valid && !host_w_ready;
+      ar_held <= host_ar;
+      aw_held <= host_aw;
+      w_held <= host_w;
+    end
+  end
+
+  // Outstanding SGL reads and writes keep dma_idle low
+  int idle_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dma_idle) begin
+      bit busy;
+      busy = 0;
+      foreach (rd_q[i]) if (sgl_read_id(rd_q[i].id)) busy = 1;
+      foreach (aw_q[i]) if (sgl_write_id(aw_q[i].id)) busy = 1;
+      foreach (b_q[i]) if (sgl_write_id(b_q[i].id)) busy = 1;
+      if (busy) begin
+        idle_errors++;
+        errors++;
+        if (idle_errors <= 5) $error("dma_idle high with an SGL host access outstanding");
+      end
     end
   end
 
@@ -879,10 +1840,12 @@ module tb_prp_dma;
         for (int b = 0; b < 64; b++) begin
           int x;
           byte unsigned want;
+          longint unsigned addr;
           x = p.e.xfer_offset + (line - first_sector * 8) * 64 + b;
-          want = (p.op == DmaZeroHost) ? 8'h00 : mem_rd(host_addr(p.slot, x));
+          if (!xfer_addr(p.slot, x, addr)) continue;
+          want = (p.op == DmaZeroHost) ? 8'h00 : mem_rd(addr);
           if (p.op == DmaZeroHost) begin
-            if (mem_rd(host_addr(p.slot, x)) != 8'h00) mismatches++;
+            if (mem_rd(addr) != 8'h00) mismatches++;
           end else if (data[8*b+:8] != want) begin
             mismatches++;
           end
@@ -1187,6 +2150,9 @@ module tb_prp_dma;
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
+  // Share of random commands that use an SGL, in a build with SGL on
+  int sgl_pct = 0;
+
   task automatic random_prp_cmd(task_kind_e kind, int ns);
     int slot;
     bit fmt4k;
@@ -1195,6 +2161,10 @@ module tb_prp_dma;
     int list_offset;
     int chain_every;
     int shape;
+    if (Sgl != 0 && sgl_pct != 0 && urand(1, 100) <= sgl_pct) begin
+      random_sgl_cmd(kind, ns);
+      return;
+    end
     fmt4k = $urandom % 2;
     shape = urand(0, 5);
     offset1 = ($urandom % 2) ? 0 : 4 * urand(1, 1023);
@@ -1338,7 +2308,7 @@ module tb_prp_dma;
     return 1;
   endfunction
 
-  task automatic writes_beside_dsm(int dsm_slot, int budget);
+  task automatic writes_beside_dsm(int dsm_slot, int budget, string held = "a DSM range list");
     int first;
     int slot;
     int waited;
@@ -1356,11 +2326,11 @@ module tb_prp_dma;
       waited++;
     end
     if (!slots_split(first)) begin
-      $error("writes of other namespaces wait behind a DSM range list");
+      $error("writes of other namespaces wait behind %s", held);
       errors++;
     end
     if (cmds[dsm_slot].done) begin
-      $error("the slow DSM finished early, so the test shows nothing");
+      $error("the command held by %s finished early, so the test shows nothing", held);
       errors++;
     end
   endtask
@@ -1659,8 +2629,786 @@ module tb_prp_dma;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // SGL commands
+  // ---------------------------------------------------------------------------
+  function automatic status_t fault_status(int fault);
+    case (fault)
+      FaultType, FaultSubtype, FaultBucket: return StsSglTypeInvalid;
+      FaultGranAddr, FaultGranLength: return StsSglGranularity;
+      FaultSegAlign, FaultSegLength, FaultSegZero, FaultSegMiddle, FaultSegInLast:
+      return StsInvalidSglSegment;
+      FaultShort: return StsDataSglLength;
+      FaultLoop, FaultByteFree: return StsInvalidSglCount;
+      default: return StsDataTransferError;
+    endcase
+  endfunction
+
+  // The walk must find exactly the blocks the builder laid out
+  function automatic void check_walk_extents(int slot);
+    longint unsigned pos;
+    longint unsigned total;
+    int next;
+    total = xfer_bytes(slot);
+    pos   = 0;
+    next  = 0;
+    foreach (sgl_items[i]) begin
+      sgl_extent_t extent;
+      if (pos >= total) break;
+      if (sgl_items[i].length == 0) continue;
+      if (next >= cmds[slot].extents.size()) $fatal(1, "slot %0d: walk ended early", slot);
+      extent = cmds[slot].extents[next];
+      if (extent.start != pos || (extent.bucket != (sgl_items[i].sgl_type == SglBitBucket)) ||
+          (!extent.bucket && extent.addr != sgl_items[i].addr))
+        $fatal(1, "slot %0d: walk and builder disagree at transfer offset %0d", slot, pos);
+      pos += sgl_items[i].length;
+      next++;
+    end
+  endfunction
+
+  // Build a list for the command from the shape. Returns 0 when the fault
+  // could not be placed where the shape asks, or its result is left open by
+  // the rules.
+  function automatic bit sgl_try_build(int slot, sgl_shape_t shape, bit mid_line);
+    longint unsigned total;
+    int tasks;
+    int force_at;
+    int last_from;
+    bit read;
+    bit final_last;
+    total = xfer_bytes(slot);
+    tasks = expected[slot].size();
+    read = cmds[slot].c.kind == KindRead;
+    alloc_slot = slot;
+    final_last = shape.final_last;
+    if (shape.fault != FaultNone) shape.sgl1 = Sgl1List;
+    // A segment that answers with an error must fit in its page
+    if (shape.fault == FaultListAxi && (shape.max_items == 0 || shape.max_items > 40))
+      shape.max_items = 8;
+    if (shape.sgl1 != Sgl1List) begin
+      longint unsigned length;
+      length = total + (shape.extra ? 4 * urand(0, 300) : 0);
+      sgl_items.delete();
+      if (shape.sgl1 == Sgl1Bucket && read) begin
+        sgl_items.push_back(data_item(SglBitBucket, 64'hbb00_0000_0000_0003, length));
+        note_shape("SGL1 Bit Bucket");
+      end else begin
+        sgl_items.push_back(data_item(SglDataBlock, sgl_data_alloc(length), length));
+        note_shape("SGL1 Data Block");
+      end
+      sgl_lay_out(Sgl1Data, 1);
+    end else begin
+      sgl_make_items(total, read, shape);
+      force_at  = -1;
+      last_from = -1;
+      if (shape.fault != FaultNone) begin
+        if (!pick_fault_item(slot, shape.where, total, mid_line)) return 0;
+        case (shape.fault)
+          FaultShort: begin
+            while (sgl_items.size() > fault_item) void'(sgl_items.pop_back());
+            if (sgl_items.size() == 0)
+              sgl_items.push_back(data_item(SglDataBlock, sgl_data_alloc(0), 0));
+          end
+          FaultDataAxi: begin
+            // The block moves to a page of its own that answers with an error
+            if (sgl_items[fault_item].sgl_type != SglDataBlock || sgl_items[fault_item].length == 0)
+              return 0;
+            if (sgl_items[fault_item].length > 2048) begin
+              sgl_item_t tail;
+              tail = sgl_items[fault_item];
+              tail.length -= 2048;
+              tail.addr += 2048;
+              sgl_items[fault_item].length = 2048;
+              sgl_items.insert(fault_item + 1, tail);
+            end
+            sgl_items[fault_item].addr = sgl_data_alloc_page(sgl_items[fault_item].length);
+            if (read) bad_write_page[sgl_items[fault_item].addr>>12] = 1;
+            else bad_read_page[sgl_items[fault_item].addr>>12] = 1;
+          end
+          FaultSegAlign, FaultSegLength, FaultSegZero: force_at = fault_item;
+          FaultLoop, FaultListAxi: if (fault_item != 0) force_at = fault_item;
+          FaultSegInLast: begin
+            last_from  = fault_item;
+            final_last = 1;
+          end
+          default: ;
+        endcase
+      end
+      sgl_cut(sgl_items.size(), shape.max_items, force_at, last_from);
+      sgl_lay_out(Sgl1List, final_last);
+      if (plan_segs > 1) note_shape("segment chain");
+      if (!final_last) note_shape("list ends in a Segment");
+      if (shape.fault != FaultNone && shape.fault != FaultShort && shape.fault != FaultDataAxi)
+        sgl_put_fault(shape.fault, read);
+    end
+    sgl_write_plan(slot);
+    if (!sgl_expect(slot)) return 0;
+
+    // The intent of the builder against the walk
+    if (shape.fault == FaultNone) begin
+      if (cmds[slot].walk_fails || cmds[slot].split_status != StsSuccess)
+        $fatal(1, "slot %0d: the walk fails a list built without a fault", slot);
+      check_walk_extents(slot);
+      return 1;
+    end
+    if (shape.fault != FaultByteFree && shape.fault != FaultDataAxi) begin
+      if (!cmds[slot].walk_fails || cmds[slot].walk_status != fault_status(
+              shape.fault
+          ) || cmds[slot].walk_fail_at != fault_pos)
+        $fatal(
+            1,
+            "slot %0d: fault %0d built at %0d, the walk fails with %h at %0d",
+            slot,
+            shape.fault,
+            fault_pos,
+            cmds[slot].walk_status,
+            cmds[slot].walk_fail_at
+        );
+    end
+    if (shape.fault == FaultByteFree || shape.fault == FaultDataAxi) begin
+      bit found;
+      found = cmds[slot].split_status == fault_status(shape.fault);
+      for (int j = 0; j < expected[slot].size(); j++) begin
+        if (expected[slot][j].sgl_status == fault_status(shape.fault)) found = 1;
+      end
+      return found;
+    end
+    case (shape.where)
+      WhereCreation: begin
+        if (expected[slot].size() == tasks) return 0;
+        if (cmds[slot].split_status != fault_status(shape.fault)) return 0;
+      end
+      WhereLast: begin
+        if (expected[slot].size() != tasks) return 0;
+        if (cmds[slot].split_status != ((tasks > 1) ? fault_status(shape.fault) : StsSuccess))
+          return 0;
+        if (expected[slot][tasks-1].sgl_status != fault_status(shape.fault)) return 0;
+        for (int j = 0; j < tasks - 1; j++)
+        if (expected[slot][j].sgl_status != StsSuccess) return 0;
+      end
+      default: ;
+    endcase
+    return 1;
+  endfunction
+
+  // Command record of an SGL Read or Write, with its tasks
+  task automatic sgl_record(task_kind_e kind, int ns, bit fmt4k, longint unsigned slba, int nlb0,
+                            int slot);
+    cmd_rec_t r;
+    int xfer;
+    r.c = '0;
+    r.c.slot = slot_t'(slot);
+    r.c.kind = kind;
+    r.c.ns = ns_t'(ns);
+    r.c.lba_fmt = fmt4k ? LbaFmt4k : LbaFmt512;
+    r.c.slba = slba;
+    r.c.nlb = 16'(nlb0);
+    r.c.sgl = 1'b1;
+    r.bad_entry = -1;
+    r.bad_list = 0;
+    r.split_status = StsSuccess;
+    r.task_count = 0;
+    r.done = 0;
+    r.responses = 0;
+    cmds[slot] = r;
+    expected[slot] = {};
+    xfer = 0;
+    split_range(slot, slba, nlb0 + 1, fmt4k, kind, xfer);
+    cmds[slot].planned = expected[slot].size();
+  endtask
+
+  // Lists are built by one process, so that the builder is compiled once and
+  // not again at every call site
+  typedef struct {
+    bit directed;
+    task_kind_e kind;
+    int ns;
+    bit fmt4k;
+    longint unsigned slba;
+    int nlb0;
+    sgl_shape_t shape;
+    bit mid_line;
+    int sgl1;
+    bit final_last;
+  } build_req_t;
+
+  build_req_t build_req;
+  bit build_busy = 0;
+  int build_slot;
+
+  always begin
+    wait (build_busy);
+    build_slot = next_slot++;
+    sgl_record(build_req.kind, build_req.ns, build_req.fmt4k, build_req.slba, build_req.nlb0,
+               build_slot);
+    if (build_req.directed) begin
+      alloc_slot = build_slot;
+      sgl_lay_out(build_req.sgl1, build_req.final_last);
+      sgl_write_plan(build_slot);
+      if (!sgl_expect(build_slot))
+        $fatal(1, "slot %0d: directed list with an open result", build_slot);
+    end else begin
+      for (
+          int attempt = 0;
+          !sgl_try_build(build_slot, build_req.shape, build_req.mid_line);
+          attempt++
+      ) begin
+        if (attempt == 100)
+          $fatal(1, "no list of fault %0d found for slot %0d", build_req.shape.fault, build_slot);
+        sgl_record(build_req.kind, build_req.ns, build_req.fmt4k, build_req.slba, build_req.nlb0,
+                   build_slot);
+      end
+      if (trace) show_sgl_cmd(build_slot, build_req.shape.fault);
+    end
+    if (build_req.kind == KindRead) sgl_allow_writes(build_slot);
+    cmd_q.push_back(cmds[build_slot].c);
+    build_busy = 0;
+  end
+
+  task automatic add_sgl_cmd(task_kind_e kind, int ns, bit fmt4k, longint unsigned slba, int nlb0,
+                             sgl_shape_t shape, output int slot, input bit mid_line = 0);
+    build_req.directed = 0;
+    build_req.kind = kind;
+    build_req.ns = ns;
+    build_req.fmt4k = fmt4k;
+    build_req.slba = slba;
+    build_req.nlb0 = nlb0;
+    build_req.shape = shape;
+    build_req.mid_line = mid_line;
+    build_busy = 1;
+    wait (!build_busy);
+    slot = build_slot;
+  endtask
+
+  // A command whose list is given in sgl_items and seg_start
+  task automatic add_sgl_items(task_kind_e kind, int ns, bit fmt4k, longint unsigned slba, int nlb0,
+                               int sgl1, bit final_last, output int slot);
+    build_req.directed = 1;
+    build_req.kind = kind;
+    build_req.ns = ns;
+    build_req.fmt4k = fmt4k;
+    build_req.slba = slba;
+    build_req.nlb0 = nlb0;
+    build_req.sgl1 = sgl1;
+    build_req.final_last = final_last;
+    build_busy = 1;
+    wait (!build_busy);
+    slot = build_slot;
+  endtask
+
+  function automatic void show_sgl_cmd(int slot, int fault);
+    string text;
+    text = "";
+    for (int j = 0; j < expected[slot].size(); j++)
+    text = {text, $sformatf(" %h", expected[slot][j].sgl_status)};
+    $display("slot %0d %s ns %0d %0d bytes fault %0d at %0d: %0d extents, split %h, tasks%s", slot,
+             cmds[slot].c.kind == KindRead ? "read" : "write", cmds[slot].c.ns, xfer_bytes(slot),
+             fault, fault_pos, cmds[slot].extents.size(), cmds[slot].split_status, text);
+  endfunction
+
+  function automatic void push_block(longint unsigned length);
+    sgl_items.push_back(data_item(SglDataBlock, sgl_data_alloc(length), length));
+  endfunction
+
+  function automatic void push_bucket(longint unsigned length);
+    sgl_items.push_back(data_item(SglBitBucket, 64'hbb00_0000_0000_0007, length));
+  endfunction
+
+  function automatic void one_segment();
+    seg_start.delete();
+    seg_start.push_back(0);
+  endfunction
+
+  // List shapes of the shape tests
+  function automatic sgl_shape_t named_shape(int index, bit read);
+    sgl_shape_t shape;
+    shape.sgl1 = Sgl1List;
+    shape.style = urand(0, 2);
+    shape.max_items = urand(1, 6);
+    shape.final_last = 1;
+    shape.buckets = read;
+    shape.zeros = $urandom % 2;
+    shape.extra = $urandom % 2;
+    shape.fault = FaultNone;
+    shape.where = WhereAny;
+    case (index)
+      0: shape.sgl1 = Sgl1Data;
+      1: shape.sgl1 = read ? Sgl1Bucket : Sgl1Data;
+      2: begin
+        shape.max_items = 0;
+        shape.style = 0;
+      end
+      3: shape.style = 2;
+      4: shape.final_last = 0;
+      5: begin
+        shape.style = 1;
+        shape.zeros = 1;
+        shape.max_items = urand(1, 8);
+      end
+      6: begin
+        shape.max_items  = 0;
+        shape.final_last = 0;
+      end
+      default: begin
+        shape.style = 1;
+        shape.max_items = 0;
+      end
+    endcase
+    return shape;
+  endfunction
+
+  localparam int Shapes = 8;
+
+  // DSM over SGL is not built: such a DSM ends with Invalid Field in Command
+  // and no task
+  localparam bit DsmOverSgl = 0;
+
+  task automatic random_sgl_cmd(task_kind_e kind, int ns, int fault = FaultNone,
+                                int where = WhereAny);
+    int slot;
+    bit fmt4k;
+    int nlb0;
+    sgl_shape_t shape;
+    shape = named_shape(urand(0, Shapes - 1), kind == KindRead);
+    fmt4k = $urandom % 2;
+    nlb0  = fmt4k ? urand(0, 15) : urand(0, 127);
+    if (shape.style == 1) nlb0 = fmt4k ? urand(0, 3) : urand(0, 31);
+    if (where == WhereCreation) nlb0 = fmt4k ? urand(1, 7) : urand(15, 63);
+    // A looping list is read up to the bound of the walk at task creation,
+    // one host round trip per pass, so loops get short transfers
+    if (fault == FaultLoop) nlb0 = fmt4k ? urand(where == WhereCreation, 3) : urand(15, 31);
+    if (fault == FaultBucket) kind = KindWrite;
+    shape.fault = fault;
+    shape.where = where;
+    add_sgl_cmd(kind, ns, fmt4k, urand(0, 50000), nlb0, shape, slot);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SGL tests
+  // ---------------------------------------------------------------------------
+  function automatic void require_sgl();
+    if (Sgl == 0) $fatal(1, "test %s needs a build with SGL on", test_name);
+  endfunction
+
+  // 512-byte format at SLBA 13 of 12 blocks over Data Blocks of 1,020, 4 and
+  // 5,120 bytes, and the same first two blocks in the 4 KiB format
+  task automatic sgl_example(task_kind_e kind, int ns, bit fmt4k);
+    int slot;
+    sgl_items.delete();
+    push_block(1020);
+    push_block(4);
+    push_block(fmt4k ? 7168 : 5120);
+    one_segment();
+    add_sgl_items(kind, ns, fmt4k, fmt4k ? 3 : 13, fmt4k ? 1 : 11, Sgl1List, 1, slot);
+  endtask
+
+  localparam string SglShapeNames[7] = '{
+      "SGL1 Data Block",
+      "SGL1 Bit Bucket",
+      "zero length",
+      "bit bucket",
+      "past the transfer",
+      "segment chain",
+      "list ends in a Segment"
+  };
+
+  task automatic test_sgl_shapes();
+    int slot;
+    require_sgl();
+    for (int fmt = 0; fmt < 2; fmt++) begin
+      sgl_example(KindWrite, 0, fmt);
+      sgl_example(KindRead, 1, fmt);
+      for (int shape = 0; shape < Shapes; shape++) begin
+        int nlb0;
+        nlb0 = fmt ? urand(0, 7) : urand(0, 63);
+        add_sgl_cmd(KindWrite, shape % 4, fmt, urand(0, 50000), nlb0, named_shape(shape, 0), slot);
+        add_sgl_cmd(KindRead, (shape + 1) % 4, fmt, urand(0, 50000), nlb0, named_shape(shape, 1),
+                    slot);
+      end
+      wait_done(400000);
+    end
+    zero_host_reads = 1;
+    for (int i = 0; i < 40; i++) begin
+      random_sgl_cmd(($urandom % 2) ? KindWrite : KindRead, urand(0, 3));
+      if (i % 8 == 7) wait_done(400000);
+    end
+    wait_done(400000);
+    zero_host_reads = 0;
+    foreach (shape_seen[name]) $display("shape %s: %0d", name, shape_seen[name]);
+    foreach (SglShapeNames[i]) begin
+      if (!shape_seen.exists(SglShapeNames[i])) begin
+        $error("no command of shape %s", SglShapeNames[i]);
+        errors++;
+      end
+    end
+  endtask
+
+
+  // Exact descriptor bounds. At task creation a command of two 4 KiB chunks
+  // may take 8,192 / 2 + 16 = 4,112 descriptors before the cursor of its
+  // second task, and at DMA time one task may take 2,064.
+  task automatic sgl_bound_cmds();
+    int slot;
+    for (int over = 0; over < 2; over++) begin
+      sgl_items.delete();
+      push_block(100);
+      repeat (4110 + over) sgl_items.push_back(data_item(SglDataBlock, sgl_data_alloc(0), 0));
+      push_block(8092);
+      one_segment();
+      add_sgl_items(($urandom % 2) ? KindWrite : KindRead, 4, 1, urand(0, 50000), 1, Sgl1List, 1,
+                    slot);
+      if (expected[slot].size() != 2 - over) $fatal(1, "creation bound case built wrong");
+      for (int fmt = 0; fmt < 2; fmt++) begin
+        sgl_items.delete();
+        repeat (2063 + over) sgl_items.push_back(data_item(SglDataBlock, sgl_data_alloc(0), 0));
+        push_block(fmt ? 4096 : 512);
+        one_segment();
+        add_sgl_items(($urandom % 2) ? KindWrite : KindRead, 5 + fmt, fmt, 8 * urand(0, 5000), 0,
+                      Sgl1List, 1, slot);
+        if (expected[slot][0].sgl_status != (over ? StsInvalidSglCount : StsSuccess))
+          $fatal(1, "DMA bound case built wrong");
+      end
+    end
+  endtask
+
+  localparam int FirstFaults[4] = '{FaultListAxi, FaultType, FaultLoop, FaultSegAlign};
+
+  // Every fault at both walks: before the last task (so the walk at task
+  // creation ends the command) and in the last task (so its DMA fails), in
+  // both formats, beside good commands of other namespaces
+  task automatic test_sgl_errors();
+    require_sgl();
+    for (int fault = 1; fault < Faults; fault++) begin
+      for (int where = WhereCreation; where <= WhereLast; where++) begin
+        for (int fmt = 0; fmt < 2; fmt++) begin
+          int slot;
+          int nlb0;
+          sgl_shape_t shape;
+          task_kind_e kind;
+          kind = (fault == FaultBucket || $urandom % 2) ? KindWrite : KindRead;
+          shape = named_shape(urand(2, Shapes - 1), kind == KindRead);
+          shape.fault = fault;
+          shape.where = where;
+          if (fault == FaultByteFree) shape.style = 0;
+          nlb0 = fmt ? urand(0, 7) : urand(0, 63);
+          if (where == WhereCreation) nlb0 = fmt ? urand(1, 7) : urand(15, 63);
+          add_sgl_cmd(kind, 2 * where + fmt - 2, fmt, urand(0, 50000), nlb0, shape, slot);
+        end
+      end
+      random_prp_cmd(($urandom % 2) ? KindWrite : KindRead, 4);
+      random_sgl_cmd(($urandom % 2) ? KindWrite : KindRead, 5);
+      wait_done(1000000);
+    end
+
+    // Faults at byte 0, among them an error on the first list read, for
+    // commands of one task and of several
+    foreach (FirstFaults[i]) begin
+      for (int tasks = 0; tasks < 2; tasks++) begin
+        int slot;
+        sgl_shape_t shape;
+        shape = named_shape(3, 0);
+        shape.fault = FirstFaults[i];
+        shape.where = WhereFirst;
+        add_sgl_cmd(KindWrite, i % 4, 1, urand(0, 50000), tasks ? urand(1, 7) : 0, shape, slot);
+      end
+    end
+    wait_done(1000000);
+
+    sgl_bound_cmds();
+    wait_done(1000000);
+  endtask
+
+
+  // Bit Buckets covering a whole task and ending a task, in DmaToHost and in
+  // DmaZeroHost. Tasks with no Data Block byte write nothing.
+  task automatic test_sgl_bucket();
+    int slot;
+    require_sgl();
+    for (int zero = 0; zero < 2; zero++) begin
+      force_zero_host = zero;
+      // 4 KiB format, three chunks
+      sgl_items.delete();
+      push_block(4096);
+      push_bucket(4096);
+      push_block(4096);
+      one_segment();
+      add_sgl_items(KindRead, 0, 1, 30, 2, Sgl1List, 1, slot);
+      sgl_items.delete();
+      push_block(3000);
+      push_bucket(1096);
+      push_block(8192);
+      one_segment();
+      add_sgl_items(KindRead, 1, 1, 40, 2, Sgl1List, 1, slot);
+      sgl_items.delete();
+      push_block(100);
+      push_bucket(8092);
+      push_block(4096);
+      seg_start = '{0, 2};
+      add_sgl_items(KindRead, 2, 1, 50, 2, Sgl1List, 0, slot);
+      sgl_items.delete();
+      push_block(4096);
+      push_block(4000);
+      push_bucket(96);
+      push_bucket(4096);
+      seg_start = '{0, 1, 3};
+      add_sgl_items(KindRead, 3, 1, 60, 2, Sgl1List, 1, slot);
+      sgl_items.delete();
+      push_bucket(12288 + 4 * urand(0, 100));
+      add_sgl_items(KindRead, 4, 1, 70, 2, Sgl1Bucket, 1, slot);
+      // 512-byte format at SLBA 13, tasks of 1,536, 4,096 and 512 bytes
+      sgl_items.delete();
+      push_block(1536);
+      push_bucket(4096);
+      push_block(512);
+      one_segment();
+      add_sgl_items(KindRead, 5, 0, 13, 11, Sgl1List, 1, slot);
+      sgl_items.delete();
+      push_block(1000);
+      push_bucket(536);
+      push_block(4096);
+      push_bucket(512);
+      seg_start = '{0, 2};
+      add_sgl_items(KindRead, 6, 0, 13, 11, Sgl1List, 1, slot);
+      sgl_items.delete();
+      push_bucket(1536);
+      push_block(4092);
+      push_bucket(4);
+      push_bucket(512);
+      one_segment();
+      add_sgl_items(KindRead, 7, 0, 13, 11, Sgl1List, 1, slot);
+      sgl_items.delete();
+      push_bucket(6144);
+      add_sgl_items(KindRead, 0, 0, 13, 11, Sgl1Bucket, 1, slot);
+      wait_done(400000);
+    end
+    force_zero_host = 0;
+  endtask
+
+  // A list fault in the middle of a buffer line, after a data piece, then
+  // other namespaces' tasks that take the failed task's read ID. Their bytes
+  // must not carry anything of the failed task.
+  task automatic test_sgl_mark();
+    int hits;
+    int faults[4] = '{FaultListAxi, FaultGranLength, FaultType, FaultShort};
+    require_sgl();
+    hits = 0;
+    for (int round = 0; round < 12; round++) begin
+      int failed;
+      int last_read;
+      int failed_id;
+      int first_other;
+      sgl_shape_t shape;
+      shape = named_shape(3, 0);
+      shape.fault = faults[round%4];
+      shape.where = WhereLast;
+      shape.style = 2;
+      add_sgl_cmd(KindWrite, 0, round % 2, urand(0, 50000), 0, shape, failed, 1);
+      wait_done(400000);
+      first_other = next_slot;
+      for (int i = 0; i < 8; i++) begin
+        int slot;
+        sgl_shape_t other;
+        other = named_shape(5, 0);
+        add_sgl_cmd(KindWrite, 1 + i % 3, $urandom % 2, urand(0, 50000), 0, other, slot);
+        wait_done(400000);
+      end
+      last_read = -1;
+      foreach (data_read_log[i]) if (data_read_log[i].slot == failed) last_read = i;
+      if (last_read < 0) continue;
+      failed_id = data_read_log[last_read].id;
+      for (int i = last_read + 1; i < data_read_log.size(); i++) begin
+        if (data_read_log[i].id == failed_id && data_read_log[i].slot != failed) begin
+          if (data_read_log[i].slot >= first_other) hits++;
+          break;
+        end
+      end
+    end
+    $display("error mark: %0d failed tasks followed on their read ID by another namespace", hits);
+    if (hits == 0) begin
+      $error("no task took the read ID of a task that failed mid-line");
+      errors++;
+    end
+  endtask
+
+  // A write of eight chunks in namespace 0 whose list has one Data Block per
+  // segment, with list reads taking 3,000 cycles each. Writes of the other
+  // namespaces must split within 2,500 cycles while its cursors wait, both
+  // before its first task and between its tasks. Beside it, commands whose
+  // first descriptor is bad must not split before their other list reads
+  // have returned.
+  task automatic test_sgl_park();
+    int slot;
+    int waited;
+    sgl_shape_t shape;
+    require_sgl();
+    list_extra_latency = 3000;
+    shape = named_shape(3, 0);
+    shape.style = 2;
+    shape.max_items = 1;
+    shape.zeros = 0;
+    add_sgl_cmd(KindWrite, 0, 1, urand(0, 50000), 7, shape, slot);
+
+    // A bad first descriptor in a long segment, found while the next beats
+    // of the segment are still being read: the split must wait for them
+    for (int i = 0; i < 4; i++) begin
+      int other;
+      sgl_shape_t early;
+      early = named_shape(7, 0);
+      early.fault = FaultType;
+      early.where = WhereFirst;
+      add_sgl_cmd(KindWrite, 4 + i, 1, urand(0, 50000), 3, early, other);
+    end
+    repeat (20) @(posedge clk);
+    writes_beside_dsm(slot, 2500, "a slow SGL list");
+    waited = 0;
+    while (cmds[slot].task_count < 2 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    writes_beside_dsm(slot, 2500, "a slow SGL list");
+    wait_done(400000);
+    list_extra_latency = 0;
+  endtask
+
+  // Random PRP and SGL commands of eight namespaces, some with list faults,
+  // with Write Zeroes and Flush whose DPTR holds an SGL
+  task automatic test_sgl_mixed();
+    require_sgl();
+    for (int batch = 0; batch < 6; batch++) begin
+      zero_host_reads = batch % 2;
+      for (int i = 0; i < 16; i++) begin
+        int ns;
+        int pick;
+        int slot;
+        task_kind_e kind;
+        ns   = urand(0, 7);
+        pick = urand(0, 9);
+        kind = ($urandom % 2) ? KindWrite : KindRead;
+        if (pick < 4) begin
+          random_prp_cmd(kind, ns);
+        end else if (pick < 7) begin
+          random_sgl_cmd(kind, ns);
+        end else if (pick == 7) begin
+          random_sgl_cmd(kind, ns, urand(1, Faults - 1), urand(WhereAny, WhereLast));
+        end else if (pick == 8) begin
+          add_cmd(($urandom % 2) ? KindZeroes : KindFlush, ns, $urandom % 2, urand(0, 5000), urand(
+                  0, 40), 0, 0, 0, slot);
+          cmds[slot].c.sgl  = 1'b1;
+          cmds[slot].c.prp1 = {$urandom, $urandom};
+          cmds[slot].c.prp2 = {$urandom, $urandom};
+          cmd_q.push_back(cmds[slot].c);
+        end else begin
+          add_dsm(ns, $urandom % 2, urand(1, 40), 1, 4 * urand(0, 1023), 0, slot);
+          cmd_q.push_back(cmds[slot].c);
+        end
+      end
+      wait_done(1000000);
+    end
+    zero_host_reads = 0;
+    check_guards();
+  endtask
+
+  // DSM whose range list is given by an SGL: a Last Segment of two Data
+  // Blocks over the two pages of the list, so that a range can straddle
+  // them
+  task automatic add_sgl_dsm(int ns, bit fmt4k, int ranges, int offset1, output int slot);
+    longint unsigned page0;
+    longint unsigned page1;
+    longint unsigned first;
+    longint unsigned list;
+    longint unsigned block0;
+    longint unsigned block1;
+    add_dsm(ns, fmt4k, ranges, 1, offset1, 0, slot);
+    page0 = cmds[slot].pages[0];
+    page1 = cmds[slot].pages[1];
+    first = (16 * ranges < 4096 - offset1) ? 16 * ranges : 4096 - offset1;
+    alloc_slot = slot;
+    block0 = sgl_data_alloc(first);
+    block1 = sgl_data_alloc(16 * ranges - first);
+    for (longint unsigned i = 0; i < first; i++) mem[block0+i] = mem_rd(page0 + offset1 + i);
+    for (longint unsigned i = first; i < 16 * ranges; i++)
+      mem[block1+i-first] = mem_rd(page1 + i - first);
+    list = sgl_list_alloc(2, 0);
+    desc_wr(list, make_desc(SglDataBlock, block0, first));
+    desc_wr(list + 16, make_desc(SglDataBlock, block1, 16 * ranges - first));
+    cmds[slot].c.sgl  = 1'b1;
+    cmds[slot].c.prp1 = list;
+    cmds[slot].c.prp2 = {SglLastSegment, SglSubAddress, 24'h0, 32'd32};
+    if (!DsmOverSgl) begin
+      expected[slot] = {};
+      cmds[slot].split_status = StsInvalidField;
+    end
+  endtask
+
+  task automatic test_sgl_dsm();
+    int slot;
+    require_sgl();
+    for (int i = 0; i < 8; i++) begin
+      add_sgl_dsm(i % 4, i % 2, urand(1, 256), 4 * urand(0, 1023), slot);
+      cmd_q.push_back(cmds[slot].c);
+      add_dsm(4 + i % 4, i % 2, urand(1, 40), 1, 4 * urand(0, 1023), 0, slot);
+      cmd_q.push_back(cmds[slot].c);
+    end
+    wait_done(400000);
+  endtask
+
+  // SGL writes of 32 KiB with a fixed host latency and no back-pressure:
+  // SGL1 a Data Block, then a Last Segment of two Data Blocks
+  task automatic test_sgl_throughput();
+    require_sgl();
+    backpressure = 0;
+    check_data = 0;
+    host_min_latency = 40;
+    host_max_latency = 40;
+    for (int variant = 0; variant < 2; variant++) begin
+      longint lines;
+      longint first;
+      longint last;
+      real rate;
+      for (int i = 0; i < 48; i++) begin
+        int slot;
+        sgl_items.delete();
+        if (variant == 0) begin
+          push_block(32768);
+          add_sgl_items(KindWrite, i % 4, 1, 64 * i, 7, Sgl1Data, 1, slot);
+        end else begin
+          int split;
+          split = 4 * urand(1, 8191);
+          push_block(split);
+          push_block(32768 - split);
+          one_segment();
+          add_sgl_items(KindWrite, i % 4, 1, 64 * i, 7, Sgl1List, 1, slot);
+        end
+      end
+      lines = 0;
+      first = -1;
+      last  = 0;
+      fork
+        begin
+          forever begin
+            @(posedge clk);
+            if (wr_valid[CbWrHost] && wr_ready[CbWrHost]) begin
+              if (first < 0) first = cycle;
+              last = cycle;
+              lines++;
+            end
+          end
+        end
+        wait_done(400000);
+      join_any
+      disable fork;
+      rate = 64.0 * lines / real'(last - first + 1);
+      $display("SGL write throughput, %s: %0d lines in %0d cycles, %0.1f bytes per cycle",
+               variant ? "Last Segment of two Data Blocks" : "SGL1 a Data Block", lines,
+               last - first + 1, rate);
+      if (lines != 48 * 512) begin
+        $error("%0d buffer lines written, expected %0d", lines, 48 * 512);
+        errors++;
+      end
+    end
+  endtask
+
   // Trace of the host channels with +trace
-  bit trace;
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
     if (trace && host_ar_valid && host_ar_ready)
@@ -1680,6 +3428,7 @@ module tb_prp_dma;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "prp_shapes";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("sgl_pct=%d", sgl_pct));
     void'($urandom(seed));
     glb_cfg = '0;
     glb_cfg.shared_bufs = 9'(Cfg.NumBufs - 1);
@@ -1708,6 +3457,14 @@ module tb_prp_dma;
       "admin": test_admin();
       "chunk_buf": test_chunk_buf();
       "reset": test_reset();
+      "sgl_shapes": test_sgl_shapes();
+      "sgl_errors": test_sgl_errors();
+      "sgl_bucket": test_sgl_bucket();
+      "sgl_mark": test_sgl_mark();
+      "sgl_park": test_sgl_park();
+      "sgl_mixed": test_sgl_mixed();
+      "sgl_dsm": test_sgl_dsm();
+      "sgl_throughput": test_sgl_throughput();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
