@@ -37,6 +37,24 @@ class cbg_host_axi;
   longint unsigned error_low[$];
   longint unsigned error_high[$];
 
+  // Errors only for reads on IDs id_error_first to id_error_last
+  longint unsigned id_error_low[$];
+  longint unsigned id_error_high[$];
+  int unsigned id_error_first;
+  int unsigned id_error_last;
+
+  // Reads that touch these ranges take slow_latency cycles
+  longint unsigned slow_low[$];
+  longint unsigned slow_high[$];
+  int unsigned slow_latency = 3000;
+
+  // Completed reads, kept while log_reads is set
+  bit log_reads;
+  cbg_axi_burst read_log[$];
+
+  // AW cycle of the write being made visible
+  longint unsigned visible_issued;
+
   bit in_reset = 1;
   cbg_axi_burst reads[$];
   cbg_axi_burst read_current;
@@ -119,6 +137,22 @@ class cbg_host_axi;
     return 0;
   endfunction
 
+  function bit hits_id_error(longint unsigned addr, int unsigned len = 0);
+    longint unsigned last = (addr & ~64'd63) + 64 * (len + 1) - 1;
+    foreach (id_error_low[i]) begin
+      if (addr <= id_error_high[i] && last >= id_error_low[i]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit hits_slow(longint unsigned addr, int unsigned len);
+    longint unsigned last = (addr & ~64'd63) + 64 * (len + 1) - 1;
+    foreach (slow_low[i]) begin
+      if (addr <= slow_high[i] && last >= slow_low[i]) return 1;
+    end
+    return 0;
+  endfunction
+
   function void check_burst(string channel, longint unsigned addr, int unsigned len,
                             logic [2:0] size, logic [1:0] burst);
     longint unsigned first = addr & ~64'd63;
@@ -180,6 +214,7 @@ class cbg_host_axi;
         if (index >= 0) begin
           resp_current = write_resp[index];
           write_resp.delete(index);
+          visible_issued = resp_current.issued;
           if (!resp_current.error) begin
             foreach (resp_current.data[i]) begin
               longint unsigned line_addr = (resp_current.addr & ~64'd63) + 64 * i;
@@ -231,7 +266,10 @@ class cbg_host_axi;
       burst.len = vif.arlen;
       burst.due = tb_cycle + rng.range(latency_min, latency_max);
       burst.issued = tb_cycle;
-      burst.error = hits_error(burst.addr, burst.len);
+      burst.error = hits_error(burst.addr, burst.len) ||
+          (burst.id inside {[id_error_first : id_error_last]} &&
+           hits_id_error(burst.addr, burst.len));
+      if (hits_slow(burst.addr, burst.len)) burst.due = tb_cycle + slow_latency;
       if (burst.error) errors_injected++;
       check_burst("read", burst.addr, burst.len, vif.arsize, vif.arburst);
       reads.push_back(burst);
@@ -244,6 +282,7 @@ class cbg_host_axi;
       read_current.beat++;
       if (read_current.beat > read_current.len) begin
         read_current.done = tb_cycle;
+        if (log_reads) read_log.push_back(read_current);
         foreach (reads[i]) begin
           if (reads[i] == read_current) begin
             reads.delete(i);
@@ -259,6 +298,7 @@ class cbg_host_axi;
       burst.id = vif.awid;
       burst.addr = vif.awaddr;
       burst.len = vif.awlen;
+      burst.issued = tb_cycle;
       burst.error = hits_error(burst.addr, burst.len);
       if (burst.error) errors_injected++;
       check_burst("write", burst.addr, burst.len, vif.awsize, vif.awburst);

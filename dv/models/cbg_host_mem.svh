@@ -98,6 +98,33 @@ class cbg_host_mem;
     return page;
   endfunction
 
+  // Contiguous pages for buffers that must cross page boundaries
+  function longint unsigned alloc_span(longint unsigned bytes);
+    longint unsigned base = next_page;
+    next_page += ((bytes + 4095) / 4096) * 4096 + 4096 * (1 + rng.range(0, 3));
+    return base;
+  endfunction
+
+  function void fill_bytes(longint unsigned addr, longint unsigned count, logic [63:0] pattern);
+    for (longint unsigned i = 0; i < count; i += 64) begin
+      int unsigned piece = count - i < 64 ? int'(count - i) : 64;
+      write_window(addr + i, {8{mix64(pattern ^ i)}}, piece);
+    end
+  endfunction
+
+  // Offset of the first byte that differs from fill_bytes' pattern, or -1
+  function longint check_bytes(longint unsigned addr, longint unsigned count, logic [63:0] pattern);
+    for (longint unsigned i = 0; i < count; i += 64) begin
+      int unsigned piece = count - i < 64 ? int'(count - i) : 64;
+      cbg_pkg::line_t seen = read_window(addr + i, piece);
+      cbg_pkg::line_t expected = {8{mix64(pattern ^ i)}};
+      for (int unsigned b = 0; b < piece; b++) begin
+        if (seen[b*8+:8] != expected[b*8+:8]) return longint'(i + b);
+      end
+    end
+    return -1;
+  endfunction
+
   function void free_page(longint unsigned page);
     for (int i = 0; i < 64; i++) lines.delete((page >> 6) + i);
   endfunction

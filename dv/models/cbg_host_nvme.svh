@@ -25,6 +25,9 @@ class cbg_host_cq;
   longint unsigned written;
   longint unsigned consumed;
 
+  // AW cycle of the write that made each entry visible
+  longint unsigned issued[int unsigned];
+
   // Coalescing as written to the CQ table: count + 1 CQEs or time x 256 cycles
   int unsigned coalesce_count;
   int unsigned coalesce_time;
@@ -79,6 +82,34 @@ class cbg_host_nvme extends cbg_write_listener;
   int unsigned split_windows;
   int unsigned chained_lists;
   int unsigned list_offsets;
+
+  // SGL shapes: percentages of tiny (4 to 64 bytes) and page-sized blocks,
+  // zero-length blocks, Bit Buckets in reads, bytes described past the
+  // transfer and SGL1 as a Data Block where the layout allows
+  int unsigned sgl_tiny_percent = 20;
+  int unsigned sgl_page_percent = 30;
+  int unsigned sgl_zero_percent = 5;
+  int unsigned sgl_bucket_percent = 10;
+  int unsigned sgl_excess_percent = 30;
+  int unsigned sgl_data_block_percent = 50;
+  int unsigned sgl_last_segment_percent = 70;
+  int unsigned sgl_segment_max = 12;
+  string sgl_shape = "random";
+  int unsigned sgl_blocks;
+  int unsigned sgl_buckets;
+  int unsigned sgl_segments;
+  int unsigned sgl_zero_blocks;
+  int unsigned sgl_straddles;
+  int unsigned guard_errors;
+
+  // Host writes must land in a CQ or a read's own data pages or blocks
+  bit check_targets;
+  logic [63:0] writable[longint unsigned];
+  int unsigned stray_writes;
+
+  // Per-command memory arena of the SGL builder
+  local longint unsigned arena_next;
+  local longint unsigned arena_end;
 
   // Successful reads and writes per namespace, for the performance tests
   longint unsigned completed_cmds[int unsigned];
@@ -180,9 +211,47 @@ class cbg_host_nvme extends cbg_write_listener;
     end
   endfunction
 
-  // Command data into the host pages, split where a window crosses a page.
-  // In the 512-byte format content[i] is the whole new content of the i-th
-  // chunk touched, and only the command's own sectors are sent.
+  // Transfer bytes from `position` into host memory, split at page and
+  // block ends; Bit Bucket bytes are dropped
+  function void put_transfer(cbg_host_cmd cmd, longint unsigned position, cbg_pkg::line_t data,
+                             int unsigned count);
+    bit split = 0;
+    while (count > 0) begin
+      int unsigned room = cmd.page_room(position);
+      int unsigned piece = room < count ? room : count;
+      if (!cmd.in_bucket(position)) mem.write_window(cmd.host_addr(position), data, piece);
+      data = data >> (8 * piece);
+      position += piece;
+      count -= piece;
+      if (count > 0) split = 1;
+    end
+    if (split) split_windows++;
+  endfunction
+
+  // Transfer bytes back from host memory; `mask` marks the bytes that are
+  // not in a Bit Bucket
+  function cbg_pkg::line_t get_transfer(cbg_host_cmd cmd, longint unsigned position,
+                                        int unsigned count, output logic [63:0] mask);
+    cbg_pkg::line_t data = '0;
+    int unsigned done = 0;
+    mask = '0;
+    while (done < count) begin
+      int unsigned room = cmd.page_room(position);
+      int unsigned piece = room < count - done ? room : count - done;
+      if (!cmd.in_bucket(position)) begin
+        cbg_pkg::line_t part = mem.read_window(cmd.host_addr(position), piece);
+        data |= part << (8 * done);
+        for (int unsigned i = 0; i < piece; i++) mask[done+i] = 1;
+      end
+      position += piece;
+      done += piece;
+    end
+    return data;
+  endfunction
+
+  // Command data into the host pages or blocks. In the 512-byte format
+  // content[i] is the whole new content of the i-th chunk touched, and only
+  // the command's own sectors are sent.
   function void write_data(cbg_host_cmd cmd);
     int unsigned lines_per_lba = cmd.lba_bytes / 64;
     for (int lba = 0; lba <= cmd.nlb; lba++) begin
@@ -191,32 +260,292 @@ class cbg_host_nvme extends cbg_write_listener;
       int unsigned first_line = cmd.lba_bytes == 4096 ? 0 : int'(absolute % 8) * 8;
       for (int line = 0; line < lines_per_lba; line++) begin
         longint unsigned position = 64'(lba) * cmd.lba_bytes + 64 * line;
-        cbg_pkg::line_t data = content_line(cmd.content[chunk], first_line + line);
-        int unsigned room = cmd.page_room(position);
-        if (room >= 64) begin
-          mem.write_window(cmd.host_addr(position), data, 64);
-        end else begin
-          mem.write_window(cmd.host_addr(position), data, room);
-          mem.write_window(cmd.host_addr(position + room), data >> (8 * room), 64 - room);
-          split_windows++;
-        end
+        put_transfer(cmd, position, content_line(cmd.content[chunk], first_line + line), 64);
       end
     end
   endfunction
 
   function cbg_pkg::line_t read_chunk_line(cbg_host_cmd cmd, int unsigned chunk, int unsigned line);
-    longint unsigned position = 64'(chunk) * 4096 + 64 * line;
-    int unsigned room = cmd.page_room(position);
-    cbg_pkg::line_t data;
-    if (room >= 64) return mem.read_window(cmd.host_addr(position), 64);
-    data = mem.read_window(cmd.host_addr(position), room);
-    data |= mem.read_window(cmd.host_addr(position + room), 64 - room) << (8 * room);
-    return data;
+    logic [63:0] mask;
+    return get_transfer(cmd, 64'(chunk) * 4096 + 64 * line, 64, mask);
+  endfunction
+
+  // SGL builder
+
+  // Arena space of `bytes` at `align`, after a guard gap of 4 to 64 bytes
+  function longint unsigned arena_alloc(cbg_host_cmd cmd, longint unsigned bytes,
+                                        int unsigned align);
+    longint unsigned gap_start;
+    longint unsigned addr;
+    if (arena_end == 0 || arena_next + bytes + 256 > arena_end) begin
+      longint unsigned size = bytes + 5120 > 12288 ? bytes + 5120 : 12288;
+      close_arena(cmd);
+      arena_next = mem.alloc_span(size);
+      arena_end  = arena_next + size;
+      cmd.spans.push_back(cbg_host_range::of(arena_next, size));
+      if (rng.chance(50)) arena_next += 4 * rng.range(0, 1023);
+    end
+    gap_start = arena_next;
+    addr = arena_next + 4 * rng.range(1, 16);
+    addr = (addr + align - 1) / align * align;
+    add_guard(cmd, gap_start, addr - gap_start);
+    arena_next = addr + bytes;
+    if (addr / 4096 != (addr + bytes - 1) / 4096) sgl_straddles++;
+    return addr;
+  endfunction
+
+  function void close_arena(cbg_host_cmd cmd);
+    if (arena_end != 0)
+      add_guard(cmd, arena_next, arena_end - arena_next < 64 ? arena_end - arena_next : 64);
+    arena_end = 0;
+  endfunction
+
+  function void add_guard(cbg_host_cmd cmd, longint unsigned addr, longint unsigned length);
+    if (length == 0) return;
+    mem.fill_bytes(addr, length, cmd.guard_pattern ^ addr);
+    cmd.guards.push_back(cbg_host_range::of(addr, length));
+  endfunction
+
+  function longint unsigned block_length(longint unsigned left, string shape);
+    longint unsigned length;
+    if (shape == "one_per_segment") length = 64;
+    else if (rng.chance(sgl_tiny_percent)) length = 4 * rng.range(1, 16);
+    else if (rng.chance(sgl_page_percent)) length = 4096 * rng.range(1, 2);
+    else length = 4 * rng.range(1, 2048);
+    return length < left ? length : left;
+  endfunction
+
+  // Data Blocks (and Bit Buckets in reads) over `xfer` bytes, written into
+  // host memory as SGL1 and a chain of segments
+  function void build_sgl(cbg_host_cmd cmd, longint unsigned xfer, bit no_bucket);
+    logic [127:0] descs[$];
+    int unsigned sizes[$];
+    longint unsigned seg_addrs[$];
+    longint unsigned left = xfer;
+    int unsigned taken = 0;
+    bit last_kind;
+    string shape = cmd.sgl_shape != "" ? cmd.sgl_shape : sgl_shape;
+    begin_sgl(cmd);
+
+    // Planned blocks
+    foreach (cmd.plan_lengths[i]) begin
+      longint unsigned length = cmd.plan_lengths[i];
+      longint unsigned used = length < left ? length : left;
+      if (cmd.plan_buckets[i]) begin
+        descs.push_back(cbg_sgl_ref::make(cbg_pkg::SglBitBucket, 0, length));
+        if (used > 0) cmd.add_extent(0, used, 1);
+        sgl_buckets++;
+      end else if (length == 0) begin
+        descs.push_back(cbg_sgl_ref::make(cbg_pkg::SglDataBlock, 4 * rng.range(0, 1 << 20), 0));
+        sgl_zero_blocks++;
+      end else begin
+        longint unsigned addr = arena_alloc(cmd, length, 4);
+        descs.push_back(cbg_sgl_ref::make(cbg_pkg::SglDataBlock, addr, length));
+        if (used > 0) cmd.add_extent(addr, used, 0);
+        if (used > 0) cmd.blocks.push_back(cbg_host_range::of(addr, used));
+        if (used < length) add_guard(cmd, addr + used, length - used);
+        sgl_blocks++;
+      end
+      left -= used;
+    end
+    if (cmd.plan_lengths.size() > 0) begin
+      shape = "planned";
+
+      // Bytes the plan leaves out are kept out of host memory
+      if (left > 0) cmd.add_extent(0, left, 1);
+    end
+
+    // Blocks
+    while (left > 0 && cmd.plan_lengths.size() == 0) begin
+      longint unsigned length = shape inside {"data_block", "last_segment_of_one"} ? left :
+          shape == "last_segment_of_two" ? (left > 4096 ? left - 2048 : left / 2 / 4 * 4) :
+          block_length(
+          left, shape
+      );
+      longint unsigned extra = 0;
+      bit bucket = !no_bucket && rng.chance(sgl_bucket_percent);
+      if (length == 0) length = left;
+      if (length == left && rng.chance(sgl_excess_percent)) extra = 4 * rng.range(1, 64);
+      if (shape == "random" && rng.chance(sgl_zero_percent)) begin
+        descs.push_back(cbg_sgl_ref::make(
+                        rng.chance(
+                            50
+                        ) || no_bucket ? cbg_pkg::SglDataBlock : cbg_pkg::SglBitBucket,
+                        4 * rng.range(
+                            0, 1 << 20
+                        ),
+                        0
+                        ));
+        sgl_zero_blocks++;
+      end
+      if (bucket) begin
+        descs.push_back(cbg_sgl_ref::make(cbg_pkg::SglBitBucket, 0, length + extra));
+        cmd.add_extent(0, length, 1);
+        sgl_buckets++;
+      end else begin
+        longint unsigned addr = arena_alloc(cmd, length + extra, 4);
+        descs.push_back(cbg_sgl_ref::make(cbg_pkg::SglDataBlock, addr, length + extra));
+        cmd.add_extent(addr, length, 0);
+        cmd.blocks.push_back(cbg_host_range::of(addr, length));
+        if (extra > 0) add_guard(cmd, addr + length, extra);
+        sgl_blocks++;
+      end
+      left -= length;
+    end
+
+    // Descriptors described past the transfer
+    if (shape == "random" && rng.chance(sgl_excess_percent)) begin
+      for (int i = rng.range(1, 3); i > 0; i--) begin
+        longint unsigned length = 4 * rng.range(1, 32);
+        longint unsigned addr = arena_alloc(cmd, length, 4);
+        add_guard(cmd, addr, length);
+        descs.push_back(cbg_sgl_ref::make(cbg_pkg::SglDataBlock, addr, length));
+      end
+    end
+
+    if (descs.size() == 1 && (shape == "data_block" || (shape == "planned" && cmd.plan_per_segment == 0) ||
+                              (shape == "random" && rng.chance(
+            sgl_data_block_percent
+        )))) begin
+      cmd.sgl1 = descs[0];
+      cmd.sgl_summary = "data block";
+    end else begin
+      // Segments of 1 to sgl_segment_max - 1 descriptors, each but the last
+      // closed by a pointer to the next
+      while (taken < descs.size()) begin
+        int unsigned count = shape == "planned" ? (cmd.plan_per_segment == 0 ? descs.size() :
+                                                   cmd.plan_per_segment) :
+            shape == "one_per_segment" ? 1 :
+            shape inside {"last_segment_of_one", "last_segment_of_two"} ? descs.size() :
+            rng.range(
+            1, sgl_segment_max - 1
+        );
+        if (taken + count > descs.size()) count = descs.size() - taken;
+        sizes.push_back(count);
+        taken += count;
+      end
+      foreach (sizes[i]) begin
+        int unsigned entries = sizes[i] + (i + 1 < sizes.size() ? 1 : 0);
+        seg_addrs.push_back(arena_alloc(cmd, 16 * entries, rng.chance(50) ? 8 : 64));
+      end
+      last_kind = shape != "random" || rng.chance(sgl_last_segment_percent);
+      taken = 0;
+      foreach (sizes[i]) begin
+        longint unsigned addr = seg_addrs[i];
+        int unsigned entries = sizes[i] + (i + 1 < sizes.size() ? 1 : 0);
+        for (int d = 0; d < sizes[i]; d++) write_desc(addr + 16 * d, descs[taken+d]);
+        taken += sizes[i];
+        if (i + 1 < sizes.size()) begin
+          int unsigned next_entries = sizes[i+1] + (i + 2 < sizes.size() ? 1 : 0);
+          write_desc(addr + 16 * sizes[i], cbg_sgl_ref::make(
+                     i + 2 == sizes.size() && last_kind ? cbg_pkg::SglLastSegment :
+                         cbg_pkg::SglSegment,
+                     seg_addrs[i+1],
+                     16 * next_entries
+                     ));
+        end
+        cmd.segments.push_back(cbg_host_range::of(addr, 16 * entries));
+        sgl_segments++;
+      end
+      cmd.sgl1 = cbg_sgl_ref::make(
+          sizes.size() == 1 && last_kind ? cbg_pkg::SglLastSegment : cbg_pkg::SglSegment,
+          seg_addrs[0],
+          16 * (sizes[0] + (sizes.size() > 1 ? 1 : 0))
+      );
+      cmd.sgl_summary = $sformatf("%0d descriptors in %0d segments", descs.size(), sizes.size());
+    end
+    end_sgl(cmd);
+  endfunction
+
+  function void begin_sgl(cbg_host_cmd cmd);
+    cmd.guard_pattern = mix64(64'(cmd.serial) ^ 64'h5a5a_0000);
+    cmd.extents.delete();
+    cmd.extent_start.delete();
+    arena_end = 0;
+  endfunction
+
+  function void end_sgl(cbg_host_cmd cmd);
+    close_arena(cmd);
+    cmd.prp1 = cmd.sgl1[63:0];
+    cmd.prp2 = cmd.sgl1[127:64];
+  endfunction
+
+  function void write_desc(longint unsigned addr, logic [127:0] raw);
+    mem.write_qword(addr, raw[63:0]);
+    mem.write_qword(addr + 8, raw[127:64]);
+  endfunction
+
+  // Bytes of a command's transfer and of its first task
+  function longint unsigned transfer_bytes(cbg_host_cmd cmd);
+    if (cmd.opcode == cbg_pkg::OpcDsm) return 16 * (64'(cmd.cdw10[7:0]) + 1);
+    return 64'(cmd.nlb + 1) * cmd.lba_bytes;
+  endfunction
+
+  function longint unsigned first_task_bytes(cbg_host_cmd cmd);
+    longint unsigned xfer = transfer_bytes(cmd);
+    longint unsigned first;
+    if (cmd.opcode == cbg_pkg::OpcDsm || cmd.lba_bytes == 4096) return xfer < 4096 ? xfer : 4096;
+    first = 512 * (8 - cmd.slba % 8);
+    return first < xfer ? first : xfer;
+  endfunction
+
+  // Guard bytes after a command: every one unchanged
+  function void check_guards(cbg_host_cmd cmd);
+    foreach (cmd.guards[i]) begin
+      longint offset = mem.check_bytes(
+          cmd.guards[i].addr, cmd.guards[i].length, cmd.guard_pattern ^ cmd.guards[i].addr
+      );
+      if (offset >= 0) begin
+        $error("host: %s changed guard byte at %h (%0d guard bytes from %h)", cmd.describe(),
+               cmd.guards[i].addr + offset, cmd.guards[i].length, cmd.guards[i].addr);
+        guard_errors++;
+        errors++;
+        return;
+      end
+    end
+  endfunction
+
+  function void mark_writable(longint unsigned addr, longint unsigned length, bit set);
+    for (longint unsigned byte_addr = addr; byte_addr < addr + length;) begin
+      longint unsigned line = byte_addr >> 6;
+      int unsigned first = int'(byte_addr % 64);
+      int unsigned count = 64 - first;
+      logic [63:0] mask;
+      if (byte_addr + count > addr + length) count = int'(addr + length - byte_addr);
+      mask = ((count == 64 ? 65'(0) : 65'(1) << count) - 1) << first;
+      if (!writable.exists(line)) writable[line] = '0;
+      if (set) writable[line] |= mask;
+      else writable[line] &= ~mask;
+      if (writable[line] == 0) writable.delete(line);
+      byte_addr += count;
+    end
+  endfunction
+
+  function void mark_read_targets(cbg_host_cmd cmd, bit set);
+    if (!check_targets || !cmd.is_read() || cmd.admin) return;
+    if (cmd.has_sgl_layout()) begin
+      foreach (cmd.extents[i]) begin
+        if (!cmd.extents[i].bucket) mark_writable(cmd.extents[i].addr, cmd.extents[i].length, set);
+      end
+      foreach (cmd.spares[i]) mark_writable(cmd.spares[i].addr, cmd.spares[i].length, set);
+    end else begin
+      foreach (cmd.pages[i]) mark_writable(cmd.pages[i], 4096, set);
+    end
   endfunction
 
   function void release_pages(cbg_host_cmd cmd);
+    mark_read_targets(cmd, 0);
     foreach (cmd.pages[i]) mem.free_page(cmd.pages[i]);
     foreach (cmd.list_pages[i]) mem.free_page(cmd.list_pages[i]);
+    foreach (cmd.spans[i]) begin
+      for (
+          longint unsigned page = cmd.spans[i].addr & ~64'hfff;
+          page < cmd.spans[i].addr + cmd.spans[i].length;
+          page += 4096
+      ) begin
+        mem.free_page(page);
+      end
+    end
   endfunction
 
   function bit hits_error_page(longint unsigned page);
@@ -256,9 +585,18 @@ class cbg_host_nvme extends cbg_write_listener;
     end
     cmd.cid = next_cid[cmd.sqid] & 16'hffff;
     next_cid[cmd.sqid]++;
-    if (cmd.moves_data() && cmd.pages.size() == 0) build_prps(cmd);
+    if (cmd.moves_data() && cmd.is_sgl() && !cmd.has_sgl_layout()) begin
+      build_sgl(cmd, cmd.bytes, cmd.is_write());
+    end else if (cmd.moves_data() && !cmd.is_sgl() && cmd.pages.size() == 0) begin
+      build_prps(cmd);
+    end
     if (cmd.is_write()) write_data(cmd);
-    if (cmd.is_read()) foreach (cmd.pages[i]) mem.fill_page(cmd.pages[i], mix64(cmd.serial));
+    if (cmd.is_read()) begin
+      foreach (cmd.pages[i]) mem.fill_page(cmd.pages[i], mix64(cmd.serial));
+      foreach (cmd.blocks[i])
+      mem.fill_bytes(cmd.blocks[i].addr, cmd.blocks[i].length, mix64(cmd.serial));
+      mark_read_targets(cmd, 1);
+    end
     write_sqe(sq.base + 64 * sq.tail, cmd.sqe());
     sq.tail = (sq.tail + 1) % sq.entries;
     cmd.submit_cycle = tb_cycle;
@@ -310,6 +648,7 @@ class cbg_host_nvme extends cbg_write_listener;
 
   // Interrupt checker: count CQEs as they become visible
   virtual function void visible(longint unsigned addr, cbg_pkg::line_t data, logic [63:0] strobe);
+    if (check_targets) check_target(addr, strobe);
     foreach (cqs[qid]) begin
       cbg_host_cq cq = cqs[qid];
       if (addr + 64 > cq.base && addr < cq.base + 16 * cq.entries) begin
@@ -323,6 +662,7 @@ class cbg_host_nvme extends cbg_write_listener;
           end
           if (strobe[16*slot+:16] != 16'hffff) $error("host: partial CQE write at %h", entry_addr);
           index = (entry_addr - cq.base) / 16;
+          if (axi != null) cq.issued[int'(index)] = axi.visible_issued;
           if (index != cq.written % cq.entries) begin
             $error("host: CQ %0d entry %0d written, expected entry %0d", qid, index,
                    cq.written % cq.entries);
@@ -350,6 +690,20 @@ class cbg_host_nvme extends cbg_write_listener;
           end
         end
       end
+    end
+  endfunction
+
+  function void check_target(longint unsigned addr, logic [63:0] strobe);
+    logic [63:0] allowed = writable.exists(addr >> 6) ? writable[addr>>6] : '0;
+    foreach (cqs[qid]) begin
+      if ((addr & ~64'd63) + 64 > cqs[qid].base && (addr & ~64'd63) < cqs[qid].base + 16 * cqs[qid].entries)
+        return;
+    end
+    if ((strobe & ~allowed) != 0) begin
+      $error("host: write to %h strobe %h outside every open read's data and every CQ (allowed %h)",
+             addr & ~64'd63, strobe, allowed);
+      stray_writes++;
+      errors++;
     end
   endfunction
 
@@ -584,12 +938,14 @@ class cbg_host_nvme extends cbg_write_listener;
     cmd.complete_cycle = tb_cycle;
     cmd.status = {entry.sct, entry.sc};
     cmd.dw0 = entry.dw0;
+    if (cq.issued.exists(cq.head)) cmd.cqe_issued = cq.issued[cq.head];
+    if (cmd.guards.size() > 0) check_guards(cmd);
     if (sb != null) sb.completed(cmd);
     if (cmd.moves_data() && cmd.status == 0) begin
       completed_cmds[cmd.nsid]++;
       completed_bytes[cmd.nsid] += cmd.bytes;
     end
-    if (cmd.moves_data()) release_pages(cmd);
+    if (cmd.moves_data() || cmd.spans.size() > 0) release_pages(cmd);
   endfunction
 
   // Commands of a deleted SQ that were never fetched; any CQE for them later

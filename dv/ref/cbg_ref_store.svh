@@ -52,6 +52,19 @@ class cbg_ref_store;
     end
   endfunction
 
+  // A chunk write that cannot have taken effect
+  function void drop_write(cbg_ref_write record);
+    foreach (history[k]) begin
+      cbg_ref_write records[$] = history[k];
+      foreach (records[i]) begin
+        if (records[i] == record) begin
+          history[k].delete(i);
+          return;
+        end
+      end
+    end
+  endfunction
+
   // After an unplanned reset every write in flight may or may not have landed
   function void abandon_in_flight();
     foreach (history[k]) begin

@@ -14,6 +14,7 @@ class cbg_top_env;
   cbg_ref_store store;
   cbg_scoreboard sb;
   cbg_image_checker image;
+  cbg_sgl_ref sgl_ref;
   virtual cbg_haxi_if host_vif;
   virtual cbg_reset_if reset_vif;
 
@@ -24,6 +25,9 @@ class cbg_top_env;
 
   // Share of random writes sent with FUA
   int unsigned fua_percent = 0;
+
+  // Share of random commands sent with PSDT 01b or 10b
+  int unsigned sgl_percent = 0;
 
   function new(virtual cbg_reset_if reset_vif, virtual cbg_haxi_if host_vif,
                virtual cbg_axil_if bar_vif, virtual cbg_axil_if mgmt_vif,
@@ -51,6 +55,8 @@ class cbg_top_env;
     image = new(cfg, dram, flash, store);
     sb.dram = dram;
     sb.image = image;
+    sgl_ref = new(mem, host_axi);
+    sb.sgl_ref = sgl_ref;
 
     // Default namespaces: 1 and 2 in domain 0, 3 in domain 1
     for (int ns = 0; ns < 3; ns++) begin
@@ -370,6 +376,8 @@ class cbg_top_env;
       end else begin
         cmd = make_read(qid, nsid, slba, chunks);
       end
+      if (sgl_percent != 0 && local_rng.chance(sgl_percent))
+        cmd.psdt = local_rng.chance(50) ? 1 : 2;
       host.submit(cmd);
     end
   endtask

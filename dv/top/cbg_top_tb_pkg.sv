@@ -10,6 +10,7 @@ package cbg_top_tb_pkg;
   `include "cbg_host_axi.svh"
   `include "cbg_axil_master.svh"
   `include "cbg_host_cmd.svh"
+  `include "cbg_sgl_ref.svh"
   `include "cbg_host_nvme.svh"
   `include "cbg_dram_model.svh"
   `include "cbg_flash_model.svh"

@@ -69,6 +69,7 @@ class cbg_top_tests;
         run_error_test(name, found);
         if (!found) run_qos_test(name, found);
         if (!found) run_ct_test(name, found);
+        if (!found) run_sgl_test(name, found);
         if (!found) $fatal(1, "test: unknown test %s", name);
       end
     endcase
@@ -513,4 +514,5 @@ class cbg_top_tests;
   `include "cbg_top_error_tests.svh"
   `include "cbg_top_qos_tests.svh"
   `include "cbg_top_ct_tests.svh"
+  `include "cbg_top_sgl_tests.svh"
 endclass

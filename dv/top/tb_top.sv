@@ -333,6 +333,7 @@ module tb_top;
     #1;
     reset_if.rst_n = 0;
     env = new(reset_if, host_if, bar_if, mgmt_if, dram_if, flash_if, seed);
+    env.cfg.sgl = Cfg.Sgl != 0;
     env.enter_reset();
     env.start_models();
     tests = new(env);
