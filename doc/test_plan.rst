@@ -38,7 +38,14 @@ for the same seed.
        (a short first list page forces chaining), SQ tail and CQ head
        doorbells through BAR0, CQE consumption with phase checking, and SQ
        head tracking from each CQE. A slow host polls its CQs only every so
-       many cycles and rings the head doorbell late.
+       many cycles and rings the head doorbell late. SGL commands carry lists
+       of every shape (SGL1 as a Data Block, Segment chains and Last Segments,
+       Data Blocks of random dword lengths and offsets down to 4 bytes,
+       zero-length blocks, Bit Buckets in reads, lists that straddle beats
+       and segments), with guard bytes around every host piece. The driver
+       logs the return of every list read and the cycle of each CQE's write
+       address, and checks that host writes land only in a CQ or in the
+       pieces of an open read.
    * - Interrupt checker
      - Follows the coalescing count and time of every CQ. An MSI-X request
        must be due on some CQ of its vector when it is offered (count + 1
@@ -265,6 +272,42 @@ Tests
        adding nothing to held_cycles. With the share back at 16, the next 8
        writes must still be open 40,000 cycles later and are released by a
        zero duplicate seed, with no early release.
+   * - sgl_random
+     - Random reads, writes, flushes and duplicates with PRP and SGL commands
+       mixed over several namespaces in both formats, with byte checks both
+       ways. Two seeds, one with every host ready mode.
+   * - sgl_loop_lists
+     - Lists that loop and lists that never consume a byte, met at task
+       creation and at DMA time, each in a namespace of its own. Every command
+       ends with Invalid Number of SGL Descriptors and nothing hangs.
+   * - sgl_isolation
+     - A reader of 4 KiB at depth 4 alone and then beside another namespace
+       that reads and writes through lists of one 64-byte Data Block per
+       segment, with the same stimulus. Its p99 may grow at most 25%.
+   * - sgl_dsm_split_ranges
+     - Deallocates over SGL with ranges split across Data Blocks beside
+       another namespace's deallocates over PRPs. It expects the planned
+       behaviour and is a known failure until Dataset Management over SGL is
+       built.
+   * - sgl_early_error
+     - Commands that fail early in their list while a list read of theirs is
+       held slow. Every list read must return before the CQE's write address.
+   * - sgl_list_rewrite
+     - Lists rewritten by the host while their commands are in flight. Only
+       the other commands, the counts and progress are checked, and no host
+       byte outside the named pieces may change.
+   * - sgl_psdt_opcodes
+     - Every PSDT value with every opcode, with the statuses of the command
+       check table.
+   * - sgl_list_errors
+     - Every descriptor error in SGL1 (no effect), in the list during the walk
+       at task creation (tasks before it complete) and at DMA time.
+   * - sgl_bucket_reads
+     - Bit Buckets covering a whole chunk and ending one, in both formats.
+   * - perf_unique_writes_sgl
+     - The unique-write target with SGL commands, all eight queues on one
+       namespace, once with SGL1 as a Data Block and once as a Last Segment of
+       two Data Blocks, and 4 KiB reads at depth 4 through SGL against PRP.
    * - token_buckets
      - Namespace 3 throttled by its byte bucket (2,048 bytes per 256 cycles)
        and namespace 4 by its command bucket (one per 256 cycles), both
