@@ -30,7 +30,8 @@ module cbg_formal_chunk_buf
       OverflowEntries: 2,
       MaxBurst: 1,
       AdminSlots: 1,
-      DramIdW: 2
+      DramIdW: 2,
+      Sgl: 0
   };
 
   glb_cfg_t                     glb_cfg;

@@ -32,7 +32,8 @@ module cbg_formal_sha_dispatch
       OverflowEntries: 2,
       MaxBurst: 1,
       AdminSlots: 1,
-      DramIdW: 2
+      DramIdW: 2,
+      Sgl: 0
   };
 
   // Namespaces 0 and 1 share domain 0, and weight 0 counts as 1

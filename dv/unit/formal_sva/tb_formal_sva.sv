@@ -410,7 +410,8 @@ module tb_formal_sva;
       OverflowEntries: 2,
       MaxBurst: 1,
       AdminSlots: 1,
-      DramIdW: 2
+      DramIdW: 2,
+      Sgl: 0
   };
 
   logic     sha_req_valid;
