@@ -41,7 +41,7 @@ package cbg_pkg;
       MaxBurst: 8,
       AdminSlots: 8,
       DramIdW: 6,
-      Sgl: 0
+      Sgl: 1
   };
 
   localparam cbg_cfg_t CbgCfgLayout = '{
@@ -60,7 +60,7 @@ package cbg_pkg;
       MaxBurst: 8,
       AdminSlots: 8,
       DramIdW: 6,
-      Sgl: 0
+      Sgl: 1
   };
 
   // Field widths are fixed at the full configuration's sizes so that every

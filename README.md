@@ -7,9 +7,9 @@ Every 4 KiB chunk of written data is fingerprinted with salted SHA-256 and
 looked up in a fingerprint index in card DRAM, which decides whether the chunk
 is written to a new flash block or references a block already stored.
 
-This is release 1.0. Its RTL and tests are those of revision 8ab33d0, on
-which the results below were measured, and later commits change only
-documents and the list of known failures.
+Release 1.0 is revision 8ab33d0 (tag `v1.0`). Later revisions add SGL
+addressing for Read and Write commands, built in both shipped configurations.
+The results below say which revision each was measured on.
 
 ```
  BAR0 AXI-Lite ---+        +--- management AXI-Lite, mailbox irq
@@ -55,6 +55,13 @@ documents and the list of known failures.
   512-byte and the 4 KiB LBA format. A partial chunk is merged with the old
   data and rehashed. Dataset Management ranges are checked against the
   namespace size before any chunk changes.
+- SGL addressing for Read and Write: Data Blocks at dword alignment and
+  granularity, Segments and Last Segments, Bit Buckets in reads and lists
+  that describe more than the transfer. Each list is walked at task creation
+  and again per task when its data moves, with descriptor bounds, so a list
+  that loops ends with an error. Slow lists of one namespace hold no other
+  namespace, and a command's CQE follows every list read made for it.
+  Dataset Management over SGL is not built yet.
 - Per namespace: dedup on or off, dedup domain (16 domains), trust-hash or
   verify-by-compare on a hit, and constant-time completion.
 - 24 SHA-256 engines at one round per cycle, each starting from its domain's
@@ -181,6 +188,16 @@ the release.
 Each line gives the issue and its reason or state.
 
 Features not built, failing tests and open checks:
+- Dataset Management over SGL is not built. A deallocate (or a Dataset
+  Management without it) with PSDT 01b or 10b passes fetch and completes with
+  Invalid Field in Command and no effect, as the specification says for this
+  revision. The top-level test `sgl_dsm_split_ranges`, which expects the
+  planned behaviour, is on the known-failures list.
+- The planned prefetch of the first list beat of every queued SGL command is
+  not built. A namespace walks one multi-chunk SGL command at a time, when it
+  heads its queue, so a namespace fed only multi-chunk SGL commands splits
+  about one command per list round trip. Commands of one chunk need no walk,
+  which is why the unique-write target holds for 4 KiB SGL writes.
 - The top-level test `token_buckets` fails its own bound and is on the
   known-failures list. A reader's 99th-percentile latency beside two
   token-throttled read floods grows 24.9% to 36.9% (simulator) and 23.6% to
@@ -228,6 +245,21 @@ Features not built, failing tests and open checks:
   than a slave that waits for the address's own first beat.
 
 Design limits:
+- A list that loops costs a host round trip for every pass until the walk
+  reaches its bound (floor(T / 2) + 16 descriptors at task creation, 2,064
+  per task at DMA time), so a bare two-segment loop in a large command took
+  about 310,000 cycles to end with Invalid Number of SGL Descriptors in the
+  top-level tests. Only its own namespace waits meanwhile.
+- SGL support more than doubles `cbg_prp_dma` (about 38,000 more flops and 26
+  more register files in the layout configuration). Three 4,096-bit arrays
+  (the resolver's list windows and the read engine's partial lines) sit at
+  the RAM wrapper's flop limit and stay in flops, the resolver's waiting store
+  keeps a copy of each waiting task's record, and the walker keeps each
+  namespace's list position in flops. Its descriptor step is the SGL path
+  with the least margin in the synthesis estimate.
+- Firmware learns from its own build whether SGL support is built, since no
+  register shows it, and reports the SGLS value of the register header only
+  then.
 - After a DRAM error the block table, free ring and index are rebuilt by
   firmware. A failed allocate leaks its block, and a failed write-back can
   leave a count too low, so nothing may allocate before the rebuild.
@@ -281,8 +313,8 @@ Design limits:
   can serve.
 - Chained PRP lists are walked one read per list page, and the host write
   engine streams one task at a time (60.2 bytes per cycle).
-- `cbg_index.sv` holds about 640 lines of logic and `cbg_prp_split.sv` about
-  600, at the split limit.
+- `cbg_index.sv` holds about 640 lines of logic, and `cbg_sgl_resolve.sv` and
+  `cbg_sgl_walk.sv` about 600 each, at the split limit.
 - The back end must take a write command before it sees that write's data,
   because the block offers a write's first beat only after its command was
   taken.
