@@ -542,10 +542,9 @@ SGL addressing
 
 A Read, Write or Dataset Management command can describe its data with a
 scatter-gather list instead of PRPs. The block builds this when the
-configuration's ``Sgl`` field is 1. Both configurations shipped in this
-revision set it to 0, so they fail every command with PSDT other than 00b with
-Invalid Field in Command, as release 1.0 does. The rest of this section
-describes the block built with ``Sgl`` = 1.
+configuration's ``Sgl`` field is 1, as both shipped configurations set it. A
+block built with ``Sgl`` = 0 fails every command with PSDT other than 00b with
+Invalid Field in Command, as release 1.0 does.
 
 PSDT 01b and 10b select SGLs, and the block treats them alike. DPTR then holds
 the first descriptor (SGL1): bytes 0 to 7 its address, bytes 8 to 11 its length

@@ -299,3 +299,34 @@ measures 63.1 bytes per cycle over 1.5 MiB of host reads (24,576 lines in 24,912
 cycles) and fails below 60. It also reports the host write stream of 48 reads of the
 same size, which reached 60.2 bytes per cycle because the write engine pauses for a few
 cycles between tasks.
+
+The same testbench is built with ``Sgl`` = 1 as ``dv/unit/prp_dma_sgl``, which
+runs the PRP tests again, some of them mixed with SGL commands, and these:
+
+==============  =======================================================================
+Test            What it covers
+==============  =======================================================================
+sgl_shapes      every list shape in both formats and directions, with guard bytes around
+                every host piece, including a 512-byte-format write at SLBA 13 of 12
+                blocks over Data Blocks of 1,020, 4 and 5,120 bytes
+sgl_errors      every descriptor error, AXI errors on list reads and the descriptor
+                bounds (looping and byte-free lists), at task creation and at DMA time
+sgl_bucket      Bit Buckets covering a whole task and ending one, for DmaToHost and
+                DmaZeroHost
+sgl_mark        a list error mid-line followed by another namespace's task on the same
+                read ID, whose bytes must be exact
+sgl_park        slow lists of one namespace while other namespaces split and move data
+sgl_mixed       random PRP and SGL commands of several namespaces
+sgl_dsm         an SGL Dataset Management command, answered as this revision specifies
+sgl_throughput  48 SGL writes of 32 KiB, with SGL1 a Data Block and a Last Segment of
+                two Data Blocks
+==============  =======================================================================
+
+The testbench also checks that list reads use the walker's and the resolver's IDs and
+stay inside the beats of their segments, and that no list read of a command is out at
+its split or at its last DMA response. SGL writes moved 63.1 bytes per cycle with SGL1 a
+Data Block and 61.6 with a Last Segment of two Data Blocks (simulator).
+
+Each SGL block also has a testbench of its own (``sgl_walk``, ``sgl_resolve``,
+``sgl_read`` and ``sgl_write``, the last also for the write merge), with a reference of
+the walk or of the engine's bytes written from the rules.
