@@ -5,7 +5,9 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := help
 
 BUILD ?= build
-TEST_TIMEOUT ?= 900
+# Seconds a test may run. ct_isolation, the longest, ran past 900 s in
+# Verilator on an eight-core machine loaded four times over.
+TEST_TIMEOUT ?= 1800
 TEST_JOBS ?= $(shell nproc)
 
 include tools/tools.mk

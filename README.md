@@ -234,9 +234,10 @@ Features not built, failing tests and open checks:
   early releases are tested only by the directed tests (`ct_share`,
   `ct_share_zero` and `ct_share_over` in `cq_post`, `ct_isolation` and
   `ct_share_zero` at the top level).
-- The top-level test `ct_isolation` runs 450 to 520 seconds in Verilator,
-  which leaves less than a factor of two to the 900-second time limit of a
-  test on a loaded machine.
+- The top-level test `ct_isolation` runs 450 to 520 seconds in Verilator on
+  a quiet machine. With SGL built, in a CI run on an eight-core machine whose
+  load stood at 35, it passed the old 900-second limit of a test, which is
+  now 1,800 seconds.
 - The top-level assertion that write data follows an address offered at a
   master port within 256 cycles uses an estimated bound, sized for data
   writes that first read the chunk buffer, not a measured one.
