@@ -158,6 +158,10 @@ target that produced it. Requirements' targets are shown as given there.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | 23.27 bytes per cycle (both simulators) | `make test`, top `perf_unique_writes` |
+| Unique 4 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.27 and 23.32 (simulator), 23.28 and 23.26 (Verilator), with SGL1 a Data Block and a Last Segment of two Data Blocks | `make test`, top `perf_unique_writes_sgl` |
+| 99th-percentile 4 KiB read latency at depth 4 through SGL, against PRP | | 663 against 634 cycles (simulator), 649 against 638 (Verilator) | `make test`, top `perf_unique_writes_sgl` |
+| 99th-percentile 4 KiB read latency at depth 4 while another namespace reads and writes through lists of one 64-byte Data Block per segment | grows at most 25% | 677 to 715 cycles, +5.6% (simulator); 638 to 721 cycles, +13.0% (Verilator) | `make test`, top `sgl_isolation` |
+| SGL writes into chunk buffers, 48 writes of 32 KiB | | 63.1 bytes per cycle with SGL1 a Data Block, 61.6 (simulator) and 61.8 (Verilator) with a Last Segment of two Data Blocks | `make test`, `prp_dma_sgl` `sgl_throughput` |
 | Four saturating namespaces weighted 8:4:2:1, share over 100,000 cycles | each within 5% of its share | worst 0.5% off in one domain (simulator; 0.4% in Verilator), 1.3% in four domains (both) | `make test`, top `perf_fairness`, `perf_fairness_domains` |
 | 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | 599 to 692 cycles, +15.5% (simulator); 648 to 671 cycles, +3.5% (Verilator) | `make test`, top `perf_read_isolation` |
 | Constant-time mode, duplicate against unique mean latency | under 2% apart | 5,698 and 5,692 cycles, 0.12% apart (simulator); 5,672 and 5,714, 0.73% (Verilator) | `make test`, top `perf_constant_time` |
@@ -177,9 +181,10 @@ target that produced it. Requirements' targets are shown as given there.
 | Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38), in 117 s on two cores; the proof of M11 was run again on the changed cache issue module and passes | `make mutants` |
 | CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 70 minutes pinned to two cores with taskset on a clean clone, the other six cores busy with other work (lint 19 s, test 3,981 s, elab 3 s, coverage 7 s, formal 63 s, mutants 124 s, all passed); the CI run that landed the release revision took 1,505 s | `.ci/run` |
 
-The performance figures come from the CI run of the release revision
-(8ab33d0), in both simulators with the seeds of `dv/top/tests.txt`, and
-`make test` fails if a target is missed in either. Synthesis and layout ran
+The performance figures of the release come from the CI run of revision
+8ab33d0, and the SGL figures from a `.ci/run` of revision 2dae88f on a clean
+clone, in both simulators with the seeds of `dv/top/tests.txt`. `make test`
+fails if a target is missed in either. Synthesis and layout ran
 on revision 3ba62a2, whose RTL, constraints and layout scripts are those of
 the release.
 
@@ -236,7 +241,7 @@ Features not built, failing tests and open checks:
   `ct_share_zero` at the top level).
 - The top-level test `ct_isolation` runs 450 to 520 seconds in Verilator on
   a quiet machine. With SGL built, in a CI run on an eight-core machine whose
-  load stood at 35, it passed the old 900-second limit of a test, which is
+  load stood at 35, it ran past the old 900-second limit of a test, which is
   now 1,800 seconds.
 - The top-level assertion that write data follows an address offered at a
   master port within 256 cycles uses an estimated bound, sized for data
