@@ -30,7 +30,7 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 
 # Units with 40 or more macros get a larger core, so that the wires to the
 # macro pins find tracks between the macros
-ifneq ($(filter $(DESIGN_NICKNAME),cq_post meta_cache sq_fetch),)
+ifneq ($(filter $(DESIGN_NICKNAME),cq_post meta_cache prp_dma sq_fetch),)
 export CORE_UTILIZATION = 35
 endif
 
