@@ -173,9 +173,9 @@ target that produced it. Requirements' targets are shown as given there.
 | Host read stream into chunk buffers | | 63.1 bytes per cycle | `make test`, `prp_dma` `throughput` |
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines, 99.2% of branches, all 8 test-plan cover points hit, from the 342 passing Verilator runs of the CI run | `make coverage` |
-| Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | 1.44 million cells, 321,211 flops, 405 macros, 726,929 square micrometres; the layout estimate meets 3.0 ns by 49 ps | `make synth-full` |
-| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; see `syn/README.rst` | `make pnr` |
-| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells, every control output known after reset | `make pnr` |
+| Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | release: 1.44 million cells, 321,211 flops, 405 macros, 726,929 square micrometres, layout estimate met by 49 ps; with SGL (3ac5a10): 1.61 million cells, 361,265 flops, 438 macros, 760,829 square micrometres, met by 45 ps | `make synth-full` |
+| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst` | `make pnr` |
+| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset | `make pnr` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the models were not run again for this release, whose changes lie outside the protocol | `make model` |
 | Formal proofs | | 8 of 8 pass in 61 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
 | Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38), in 117 s on two cores; the proof of M11 was run again on the changed cache issue module and passes | `make mutants` |
@@ -184,9 +184,9 @@ target that produced it. Requirements' targets are shown as given there.
 The performance figures of the release come from the CI run of revision
 8ab33d0, and the SGL figures from a `.ci/run` of revision 2dae88f on a clean
 clone, in both simulators with the seeds of `dv/top/tests.txt`. `make test`
-fails if a target is missed in either. Synthesis and layout ran
-on revision 3ba62a2, whose RTL, constraints and layout scripts are those of
-the release.
+fails if a target is missed in either. Synthesis and layout of the release ran on revision 3ba62a2, whose RTL,
+constraints and layout scripts are those of the release, and those with SGL on
+revision 3ac5a10, whose RTL is that of this revision.
 
 ## Known issues
 
