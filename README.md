@@ -172,14 +172,14 @@ target that produced it. Requirements' targets are shown as given there.
 | SHA farm, 24 engines busy | | 4,225 cycles per chunk per engine, 23.27 bytes per cycle | `make test`, `sha_farm` `back_to_back` |
 | Host read stream into chunk buffers | | 63.1 bytes per cycle | `make test`, `prp_dma` `throughput` |
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
-| Line and branch coverage of the RTL | 90% | 99.7% of lines, 99.2% of branches, all 8 test-plan cover points hit, from the 342 passing Verilator runs of the CI run | `make coverage` |
+| Line and branch coverage of the RTL | 90% | with SGL: 99.7% of lines (6,122 of 6,139), 99.2% of branches (2,284 of 2,302), all 8 test-plan cover points hit, from the 488 passing Verilator runs of the `.ci/run` of 2dae88f (the target failed there only because two runs failed, see the CI row) | `make coverage` |
 | Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | release: 1.44 million cells, 321,211 flops, 405 macros, 726,929 square micrometres, layout estimate met by 49 ps; with SGL (3ac5a10): 1.61 million cells, 361,265 flops, 438 macros, 760,829 square micrometres, met by 45 ps | `make synth-full` |
 | Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst` | `make pnr` |
 | Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset | `make pnr` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the models were not run again for this release, whose changes lie outside the protocol | `make model` |
 | Formal proofs | | 8 of 8 pass in 61 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
-| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two) | 28 killed, 2 waived with equivalence proofs (M11, M38), in 117 s on two cores; the proof of M11 was run again on the changed cache issue module and passes | `make mutants` |
-| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 70 minutes pinned to two cores with taskset on a clean clone, the other six cores busy with other work (lint 19 s, test 3,981 s, elab 3 s, coverage 7 s, formal 63 s, mutants 124 s, all passed); the CI run that landed the release revision took 1,505 s | `.ci/run` |
+| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two), and a share for later RTL | 36 rows (30 of the release, 6 drawn over the SGL blocks): 34 killed, 2 waived with equivalence proofs (M11, M38), in 48 s on eight cores in the `.ci/run` of 2dae88f; the proof of M38 was run again on the changed resolver and passes | `make mutants` |
+| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 70 minutes pinned to two cores with taskset on a clean clone, the other six cores busy with other work (lint 19 s, test 3,981 s, elab 3 s, coverage 7 s, formal 63 s, mutants 124 s, all passed); the CI run that landed the release revision took 1,505 s; with SGL, a `.ci/run` of 2dae88f on a clean clone on eight cores, with a layout call and other work beside it (load up to 37), took 40 minutes (lint 24 s, test 2,280 s, elab 3 s, coverage 9 s, formal 26 s, mutants 48 s) and failed `make test` and `make coverage` on two lines, `sgl_psdt_opcodes` (a test that did not yet expect this revision's answer to Dataset Management over SGL, fixed in c65a7f3) and `ct_isolation` in Verilator (past the old 900-second limit, now 1,800 s); on the final revision both passed again, `ct_isolation` in 411 s on the quiet machine | `.ci/run` |
 
 The performance figures of the release come from the CI run of revision
 8ab33d0, and the SGL figures from a `.ci/run` of revision 2dae88f on a clean
@@ -217,8 +217,9 @@ Features not built, failing tests and open checks:
 - The gate-level test runs on the layout top only, because the full
   netlist (1.44 million cells) is too slow to simulate.
 - Two mutants are waived as equivalent (M11 and M38). Their eqy proofs take
-  20 to 35 minutes each, so CI does not rerun them; they were run on the
-  current text of both modules.
+  up to 35 minutes each, so CI does not rerun them; they were run on the
+  current text of both modules (M38 again after the resolver gained its SGL
+  output).
 - The proofs run at small sizes: a 5-entry free ring with 2-bit values, the
   SHA dispatcher with 4 namespaces in 3 domains, the namespace dispatcher
   with 2 namespaces of unit cost, and the back end with 4 namespaces in 2
@@ -331,7 +332,10 @@ Design limits:
   top-level runs take about 3,500 CPU seconds, the fifteen Verilator builds
   took 1,924 s of wall time in that run (two at a time, `sq_fetch` alone
   538 s), the simulator elaborates the top level again for every test line,
-  and `ct_isolation` alone runs 531 s in Verilator.
+  and `ct_isolation` alone runs 531 s in Verilator. That was before SGL
+  support. SGL adds six testbenches and eleven top-level lines, and the
+  two-core time with it has not been measured. The eight-core run with SGL
+  took 40 minutes against 30 on a machine shared with a layout call.
 - In layout the port clock has one latency for both corners, so hold repair
   pads output paths by the gap between the fast and slow trees: 21,087 of the
   56,877 cells of `chunk_buf` are hold buffers. Hold at the fast corner is
