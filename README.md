@@ -184,9 +184,10 @@ target that produced it. Requirements' targets are shown as given there.
 The performance figures of the release come from the CI run of revision
 8ab33d0, and the SGL figures from a `.ci/run` of revision 2dae88f on a clean
 clone, in both simulators with the seeds of `dv/top/tests.txt`. `make test`
-fails if a target is missed in either. Synthesis and layout of the release ran on revision 3ba62a2, whose RTL,
-constraints and layout scripts are those of the release, and those with SGL on
-revision 3ac5a10, whose RTL is that of this revision.
+fails if a target is missed in either. Synthesis and layout of the release
+ran on revision 3ba62a2, whose RTL, constraints and layout scripts are those
+of the release, and those with SGL on revision 3ac5a10, whose RTL is that of
+this revision.
 
 ## Known issues
 
