@@ -2414,12 +2414,36 @@ module tb_prp_dma #(
     glb_cfg.shared_bufs = 9'(Cfg.NumBufs - 1);
   endtask
 
+  // Lines of a stream until every command is done: buffer lines written by
+  // the host read engines, or host write beats
+  longint stream_lines;
+  longint stream_first;
+  longint stream_last;
+
+  task automatic measure_stream(bit host_writes, int timeout);
+    stream_lines = 0;
+    stream_first = -1;
+    stream_last  = 0;
+    fork
+      begin
+        forever begin
+          @(posedge clk);
+          if (host_writes ? host_w_valid && host_w_ready :
+              wr_valid[CbWrHost] && wr_ready[CbWrHost]) begin
+            if (stream_first < 0) stream_first = cycle;
+            stream_last = cycle;
+            stream_lines++;
+          end
+        end
+      end
+      wait_done(timeout);
+    join_any
+    disable fork;
+  endtask
+
   // Long host read stream without back-pressure
   task automatic test_throughput();
-    int slot;
-    longint lines;
-    longint first;
-    longint last;
+    int  slot;
     real rate;
     backpressure = 0;
     check_data = 0;
@@ -2429,26 +2453,10 @@ module tb_prp_dma #(
       add_cmd(KindWrite, i % 4, 1, 64 * i, 7, 0, 0, 0, slot);
       cmd_q.push_back(cmds[slot].c);
     end
-    lines = 0;
-    first = -1;
-    last  = 0;
-    fork
-      begin
-        forever begin
-          @(posedge clk);
-          if (wr_valid[CbWrHost] && wr_ready[CbWrHost]) begin
-            if (first < 0) first = cycle;
-            last = cycle;
-            lines++;
-          end
-        end
-      end
-      wait_done(200000);
-    join_any
-    disable fork;
-    rate = 64.0 * lines / real'(last - first + 1);
-    $display("throughput: %0d lines in %0d cycles, %0.1f bytes per cycle", lines, last - first + 1,
-             rate);
+    measure_stream(0, 200000);
+    rate = 64.0 * stream_lines / real'(stream_last - stream_first + 1);
+    $display("throughput: %0d lines in %0d cycles, %0.1f bytes per cycle", stream_lines,
+             stream_last - stream_first + 1, rate);
     if (rate < 60.0) begin
       $error("host read stream below 64 bytes per cycle: %0.1f", rate);
       errors++;
@@ -2459,26 +2467,10 @@ module tb_prp_dma #(
       add_cmd(KindRead, i % 4, 1, 64 * i, 7, 0, 0, 0, slot);
       cmd_q.push_back(cmds[slot].c);
     end
-    lines = 0;
-    first = -1;
-    last  = 0;
-    fork
-      begin
-        forever begin
-          @(posedge clk);
-          if (host_w_valid && host_w_ready) begin
-            if (first < 0) first = cycle;
-            last = cycle;
-            lines++;
-          end
-        end
-      end
-      wait_done(200000);
-    join_any
-    disable fork;
-    rate = 64.0 * lines / real'(last - first + 1);
-    $display("host write stream: %0d beats in %0d cycles, %0.1f bytes per cycle", lines,
-             last - first + 1, rate);
+    measure_stream(1, 200000);
+    rate = 64.0 * stream_lines / real'(stream_last - stream_first + 1);
+    $display("host write stream: %0d beats in %0d cycles, %0.1f bytes per cycle", stream_lines,
+             stream_last - stream_first + 1, rate);
   endtask
 
   // Testbench state of everything the design forgets in a reset
@@ -3361,9 +3353,6 @@ module tb_prp_dma #(
     host_min_latency = 40;
     host_max_latency = 40;
     for (int variant = 0; variant < 2; variant++) begin
-      longint lines;
-      longint first;
-      longint last;
       real rate;
       for (int i = 0; i < 48; i++) begin
         int slot;
@@ -3380,29 +3369,13 @@ module tb_prp_dma #(
           add_sgl_items(KindWrite, i % 4, 1, 64 * i, 7, Sgl1List, 1, slot);
         end
       end
-      lines = 0;
-      first = -1;
-      last  = 0;
-      fork
-        begin
-          forever begin
-            @(posedge clk);
-            if (wr_valid[CbWrHost] && wr_ready[CbWrHost]) begin
-              if (first < 0) first = cycle;
-              last = cycle;
-              lines++;
-            end
-          end
-        end
-        wait_done(400000);
-      join_any
-      disable fork;
-      rate = 64.0 * lines / real'(last - first + 1);
+      measure_stream(0, 400000);
+      rate = 64.0 * stream_lines / real'(stream_last - stream_first + 1);
       $display("SGL write throughput, %s: %0d lines in %0d cycles, %0.1f bytes per cycle",
-               variant ? "Last Segment of two Data Blocks" : "SGL1 a Data Block", lines,
-               last - first + 1, rate);
-      if (lines != 48 * 512) begin
-        $error("%0d buffer lines written, expected %0d", lines, 48 * 512);
+               variant ? "Last Segment of two Data Blocks" : "SGL1 a Data Block", stream_lines,
+               stream_last - stream_first + 1, rate);
+      if (stream_lines != 48 * 512) begin
+        $error("%0d buffer lines written, expected %0d", stream_lines, 48 * 512);
         errors++;
       end
     end
