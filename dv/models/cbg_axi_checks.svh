@@ -26,15 +26,22 @@ class cbg_hold_check;
 endclass
 
 // Ready rules of an AXI4 slave's write channels, and the master's side of
-// them. A slave may wait for a burst's first W beat before AWREADY
-// (aw_with_w), for the burst's AWVALID before WREADY (w_after_aw), or both.
+// them. A slave may wait for write data before AWREADY (aw_with_w), for the
+// burst's AWVALID before WREADY (w_after_aw), or both. In aw_with_own_w the
+// address waits for the first beat of its own burst, which aw_with_w would
+// also take a beat of an earlier burst for.
 class cbg_axi_write_order;
   string name;
   bit aw_waits_for_w;
+  bit aw_waits_for_own_w;
   bit w_waits_for_aw;
 
   // Cycles an address may wait with AWREADY low and none of its data offered
   int unsigned w_wait_limit = 1000;
+
+  // The self-test turns the report off and reads stalled instead
+  bit report_stalls = 1;
+  bit stalled;
 
   longint unsigned aw_taken;
   longint unsigned w_bursts;
@@ -42,6 +49,10 @@ class cbg_axi_write_order;
   int unsigned aw_lengths[$];
   int unsigned w_lengths[$];
   int unsigned aw_stalled;
+
+  // Addresses taken in the cycle of their own first beat, and after it
+  int unsigned aw_with_first_beat;
+  int unsigned aw_after_data;
 
   function new(string name, string plusarg);
     string mode = "coin";
@@ -52,10 +63,11 @@ class cbg_axi_write_order;
 
   function void set_mode(string mode);
     case (mode)
-      "coin": {aw_waits_for_w, w_waits_for_aw} = 2'b00;
-      "aw_with_w": {aw_waits_for_w, w_waits_for_aw} = 2'b10;
-      "w_after_aw": {aw_waits_for_w, w_waits_for_aw} = 2'b01;
-      "both": {aw_waits_for_w, w_waits_for_aw} = 2'b11;
+      "coin": {aw_waits_for_w, aw_waits_for_own_w, w_waits_for_aw} = 3'b000;
+      "aw_with_w": {aw_waits_for_w, aw_waits_for_own_w, w_waits_for_aw} = 3'b100;
+      "aw_with_own_w": {aw_waits_for_w, aw_waits_for_own_w, w_waits_for_aw} = 3'b110;
+      "w_after_aw": {aw_waits_for_w, aw_waits_for_own_w, w_waits_for_aw} = 3'b001;
+      "both": {aw_waits_for_w, aw_waits_for_own_w, w_waits_for_aw} = 3'b101;
       default: $fatal(1, "%s: unknown ready mode %s", name, mode);
     endcase
   endfunction
@@ -67,6 +79,9 @@ class cbg_axi_write_order;
     aw_lengths.delete();
     w_lengths.delete();
     aw_stalled = 0;
+    stalled = 0;
+    aw_with_first_beat = 0;
+    aw_after_data = 0;
   endfunction
 
   // Beats of the burst at the head of the address channel were taken
@@ -78,8 +93,16 @@ class cbg_axi_write_order;
     return !w_waits_for_aw || w_bursts < aw_taken + (awvalid === 1'b1);
   endfunction
 
+  // A beat taken now is the head address's own first beat only when every
+  // earlier burst has all its data
+  function bit own_first_beat(logic wvalid, logic wready);
+    return w_bursts == aw_taken && w_beats == 0 && wvalid === 1'b1 && wready === 1'b1;
+  endfunction
+
   function bit aw_allowed(logic wvalid, logic wready);
-    return !aw_waits_for_w || data_started() || (wvalid === 1'b1 && wready === 1'b1);
+    if (!aw_waits_for_w || data_started()) return 1;
+    if (aw_waits_for_own_w) return own_first_beat(wvalid, wready);
+    return wvalid === 1'b1 && wready === 1'b1;
   endfunction
 
   function void sample (logic awvalid, logic awready, logic [7:0] awlen, logic wvalid, logic wready,
@@ -87,16 +110,22 @@ class cbg_axi_write_order;
     // WVALID must not wait for AWREADY
     if (awvalid === 1'b1 && awready !== 1'b1 && wvalid !== 1'b1 && !data_started()) begin
       if (++aw_stalled == w_wait_limit) begin
-        $error("%s: address offered %0d cycles with AWREADY low and no write data", name,
-               aw_stalled);
-        // Nothing can move after this in the modes that wait for data
-        if (aw_waits_for_w) $fatal(1, "%s: write channels deadlocked", name);
+        stalled = 1;
+        if (report_stalls) begin
+          $error("%s: address offered %0d cycles with AWREADY low and no write data", name,
+                 aw_stalled);
+          // Nothing can move after this in the modes that wait for data
+          if (aw_waits_for_w) $fatal(1, "%s: write channels deadlocked", name);
+        end
       end
     end else begin
       aw_stalled = 0;
     end
 
     if (awvalid === 1'b1 && awready === 1'b1) begin
+      if (own_first_beat(wvalid, wready)) aw_with_first_beat++;
+      else if (data_started()) aw_after_data++;
+      else if (aw_waits_for_own_w) $error("%s: address taken before its own first beat", name);
       aw_lengths.push_back(awlen + 1);
       aw_taken++;
     end

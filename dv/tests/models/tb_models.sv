@@ -156,6 +156,114 @@ module tb_models;
              host_axi.writes_done, total_switches);
   endtask
 
+  // Two write bursts on the host port from a master that holds the data of
+  // the second until its address is taken. The handshakes are read from the
+  // model's own counts, one cycle after its sample point, so the master's
+  // drive never races the model's ready rules.
+  task automatic held_data_bursts(input string mode, output bit stalled,
+                                  output bit address_before_first_data,
+                                  output bit address_with_own_beat);
+    cbg_axi_write_order order = host_axi.write_order;
+    longint unsigned page = 64'h0000_0043_0000_0000;
+    int unsigned first_length = 8;
+    int unsigned second_length = 4;
+    longint unsigned first_done_cycle = 0;
+    longint unsigned address_cycle = 0;
+    longint unsigned own_beat_cycle = 0;
+    bit address_taken = 0;
+    order.set_mode(mode);
+    order.clear();
+    host_if.bready = 1;
+    @(posedge clk);
+    #1;
+    fork
+      // Address channel: both addresses back to back
+      begin
+        longint unsigned addresses_seen;
+        for (int burst = 0; burst < 2; burst++) begin
+          addresses_seen = order.aw_taken;
+          host_if.awvalid = 1;
+          host_if.awid = 10 + burst;
+          host_if.awaddr = page + 4096 * burst;
+          host_if.awlen = burst == 0 ? first_length - 1 : second_length - 1;
+          host_if.awsize = 6;
+          host_if.awburst = 1;
+          do begin
+            @(posedge clk);
+            #1;
+          end while (order.aw_taken == addresses_seen);
+          if (burst == 1) begin
+            address_taken = 1;
+            address_cycle = tb_cycle;
+          end
+        end
+        host_if.awvalid = 0;
+      end
+
+      // Data channel: the first burst at once, the second once its address
+      // was taken or the model has called the channels stuck
+      begin
+        int unsigned beats_seen;
+        for (int beat = 0; beat < first_length + second_length; beat++) begin
+          beats_seen = order.w_beats + 64 * int'(order.w_bursts);
+          if (beat == first_length) begin
+            host_if.wvalid = 0;
+            while (!address_taken && !order.stalled) begin
+              @(posedge clk);
+              #1;
+            end
+          end
+          host_if.wvalid = 1;
+          host_if.wdata  = {8{rng.next()}};
+          host_if.wstrb  = '1;
+          host_if.wlast  = beat == first_length - 1 || beat == first_length + second_length - 1;
+          do begin
+            @(posedge clk);
+            #1;
+          end while (order.w_beats + 64 * int'(order.w_bursts) == beats_seen);
+          if (beat == first_length - 1) first_done_cycle = tb_cycle;
+          if (beat == first_length) own_beat_cycle = tb_cycle;
+        end
+        host_if.wvalid = 0;
+      end
+    join
+    repeat (300) @(negedge clk);
+    host_if.bready = 0;
+    check(host_axi.outstanding() == 0, $sformatf("%s: held-data writes not answered", mode));
+    stalled = order.stalled;
+    address_before_first_data = address_cycle < first_done_cycle;
+    address_with_own_beat = address_cycle == own_beat_cycle && order.aw_with_first_beat == 2;
+  endtask
+
+  // The strict mode takes an address only with its own first beat, so the
+  // master above stalls there and moves on only once it gives up holding
+  task automatic test_write_order();
+    bit stalled;
+    bit early;
+    bit together;
+    host_axi.aw_ready_percent = 100;
+    host_axi.w_ready_percent = 100;
+    host_axi.write_order.w_wait_limit = 200;
+    host_axi.write_order.report_stalls = 0;
+
+    held_data_bursts("aw_with_w", stalled, early, together);
+    check(!stalled, "aw_with_w stalled on a master that holds data for its address");
+    check(early, "aw_with_w did not take the address with a beat of the burst before");
+
+    held_data_bursts("aw_with_own_w", stalled, early, together);
+    check(stalled, "aw_with_own_w took an address before its own data");
+    check(!early, "aw_with_own_w took an address with a beat of the burst before");
+    check(together, "aw_with_own_w did not take each address with its own first beat");
+
+    host_axi.write_order.set_mode("coin");
+    host_axi.write_order.clear();
+    host_axi.write_order.w_wait_limit = 1000;
+    host_axi.write_order.report_stalls = 1;
+    host_axi.aw_ready_percent = 80;
+    host_axi.w_ready_percent = 80;
+    $display("selftest: host write order, aw_with_own_w stalls a master that holds data for its address");
+  endtask
+
   // DRAM: line writes then reads with many IDs outstanding
   task automatic test_dram();
     logic [511:0] shadow[longint unsigned];
@@ -563,6 +671,7 @@ module tb_models;
       flash.run();
     join_none
     test_host();
+    test_write_order();
     test_dram();
     test_flash();
     test_store();
