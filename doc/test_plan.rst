@@ -86,7 +86,7 @@ for the same seed.
 
 AXI4 lets a slave wait for a burst's data before it takes the address, or
 for the address before it takes the data. Both AXI slave models therefore
-have four ready modes, and every mode still tosses its coins for
+have five ready modes, and every mode still tosses its coins for
 back-pressure on top of its rule:
 
 .. list-table::
@@ -99,7 +99,12 @@ back-pressure on top of its rule:
      - AWREADY and WREADY are independent coin tosses.
    * - aw_with_w
      - AWREADY only in a cycle that takes a W beat, or once the data of the
-       burst at the head of the address channel has started.
+       burst at the head of the address channel has started. The beat taken
+       may belong to an earlier burst.
+   * - aw_with_own_w
+     - AWREADY only in the cycle that takes the first W beat of the
+       address's own burst, or once that beat has been taken. A master that
+       holds a burst's data until its address is taken stalls here.
    * - w_after_aw
      - WREADY only once the AWVALID of the beat's burst has been seen.
    * - both
@@ -113,6 +118,13 @@ W burst exactly AWLEN + 1 beats long with WLAST on the last, and WVALID not
 waiting for AWREADY. An address that has waited 1,000 cycles with AWREADY
 low and none of its data offered is an error, and in the modes where the
 address waits for data it also ends the test, because nothing can move.
+
+Every mode is a slave that AXI4 allows, and the interface specification
+names both waits for the host and the DRAM port. In aw_with_own_w only
+AWREADY waits, and only for WVALID of the burst's own first beat. WREADY
+never waits for the address, so the W channel drains every earlier burst
+and the block, which offers a burst's first beat without waiting for
+AWREADY, always brings that beat to the front.
 
 Reference model
 ---------------
@@ -168,7 +180,12 @@ tail. The checker then reads the DRAM image through the backdoor:
 The self-test bench ``dv/tests/models`` plants one fault of each kind in a
 hand-built image and checks that the checker reports it, and checks the host,
 DRAM and flash models against simple masters of its own and the PRP layouts
-against an independent list walker.
+against an independent list walker. It also sends two write bursts to the
+host model from a master that holds the second burst's data until that
+burst's address is taken. In aw_with_w the address is taken with a beat of
+the first burst. In aw_with_own_w the channels stall until the stall check
+fires, and once the master gives in, the address is taken in the cycle of its
+own first beat.
 
 Tests
 -----
@@ -450,6 +467,12 @@ Tests
    * - fua_flush_random +dram_ready_mode=both, +host_ready_mode=both
      - fua_flush_random with both rules on the DRAM (seed 76) or on the host
        (seed 77).
+   * - random_mixed, write_fua, flush_durable, fua_flush_random, sgl_random
+       +dram_ready_mode=aw_with_own_w +host_ready_mode=aw_with_own_w
+     - The mixed and durability tests (seeds 20, 36, 37 and 78) and
+       sgl_random (seed 3) with both slaves taking an address only with its
+       own first beat, so that neither port may hold a burst's data until its
+       address is taken.
 
 The write_fua and flush_durable tests also check the durability rule at
 each completion, against the DRAM image as acknowledged by write responses.
