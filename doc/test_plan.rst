@@ -298,9 +298,17 @@ Tests
        creation and at DMA time, each in a namespace of its own. Every command
        ends with Invalid Number of SGL Descriptors and nothing hangs.
    * - sgl_isolation
-     - A reader of 4 KiB at depth 4 alone and then beside another namespace
-       that reads and writes through lists of one 64-byte Data Block per
-       segment, with the same stimulus. Its p99 may grow at most 25%.
+     - 300 reads of 4 KiB at depth 4 through SGL over 64 written chunks of
+       namespace 1, alone and then beside namespace 3 (domain 1), with the
+       same stimulus. Namespace 3 is held at 32 commands of one or two
+       chunks, reads on one queue and writes on another, each through lists
+       of one 64-byte Data Block per segment. The load runs until 32 of its
+       commands completed before the reader starts, and until the reader's
+       last read. The 99th percentile (the 297th of 300 latencies in order)
+       may grow at most 25%. The load's completions and host reads in the
+       reader's window and the fewest of its commands in flight are
+       printed. The test fails if no load command completed in the window
+       or fewer than 16 were in flight at some cycle of it.
    * - sgl_dsm_split_ranges
      - Deallocates over SGL with ranges split across Data Blocks beside
        another namespace's deallocates over PRPs. It expects the planned

@@ -371,16 +371,26 @@ task list_load(int unsigned qid, int unsigned nsid, int unsigned depth, bit writ
 endtask
 
 // S2: namespace 1 reads 4 KiB at depth 4, alone and then while namespace 3
-// (domain 1) reads and writes through lists of one 64-byte Data Block per
-// segment. The reader's p99 may grow at most 25%.
+// (domain 1) is held at 32 commands that read (queue 2) and write (queue 3)
+// through lists of one 64-byte Data Block per segment. The load is in flight
+// before the reader starts and until its last read completes, and the
+// reader's p99 may grow at most 25%.
 task sgl_isolation();
   int unsigned reads = 300;
+  int unsigned load_depth = 32;
+  int unsigned load_warmup = 32;
   longint unsigned chunks = 64;
   longint unsigned seed = env.rng.next();
   longint unsigned latency[$];
   longint unsigned alone;
   longint unsigned loaded;
   longint unsigned load_start;
+  longint unsigned load_done;
+  longint unsigned window_start;
+  longint unsigned window_cycles;
+  int unsigned load_low = load_depth;
+  int unsigned load_reads = 0;
+  bit window_open;
   real growth;
   void'($value$plusargs("perf_reads=%d", reads));
   set_full_rate();
@@ -393,22 +403,52 @@ task sgl_isolation();
   sgl_timed_reads(reads, chunks, seed, 0, latency);
   alone = percentile99(latency);
 
+  // Load up to depth and past its first completions
   flood_stop = 0;
-  fork
-    list_load(2, 3, 8, 0, 512);
-    list_load(3, 3, 8, 1, 512);
-  join_none
-  repeat (5000) @(negedge env.host_vif.clk);
   load_start = done_cmds(3);
+  fork
+    list_load(2, 3, load_depth / 2, 0, 512);
+    list_load(3, 3, load_depth / 2, 1, 512);
+  join_none
+  wait_done_cmds('{3}, load_start + load_warmup);
+
+  // Fewest load commands in flight while the reader runs
+  window_open = 1;
+  fork
+    while (window_open) begin
+      int unsigned in_flight = env.host.pending(2) + env.host.pending(3);
+      if (in_flight < load_low) load_low = in_flight;
+      @(negedge env.host_vif.clk);
+    end
+  join_none
+  load_start = done_cmds(3);
+  window_start = tb_cycle;
+  env.host_axi.log_reads = 1;
   sgl_timed_reads(reads, chunks, seed, 0, latency);
-  loaded = percentile99(latency);
+  window_cycles = tb_cycle - window_start;
+  load_done = done_cmds(3) - load_start;
+  window_open = 0;
   flood_stop = 1;
+  loaded = percentile99(latency);
+
+  // The reader's data goes to the host as writes, so every host read on a
+  // data ID in the window is a list or write-data read of the load
+  env.host_axi.log_reads = 0;
+  foreach (env.host_axi.read_log[i]) if (env.host_axi.read_log[i].id < 128) load_reads++;
+  env.host_axi.read_log.delete();
 
   growth = (real'(loaded) - real'(alone)) / real'(alone);
   $display(
-      "perf: SGL read p99 %0d cycles alone, %0d cycles beside the list load (%0.1f%% growth, %0d reads each, %0d load commands meanwhile)",
-      alone, loaded, 100.0 * growth, reads, done_cmds(3) - load_start);
-  expect_true("the list load made no progress beside the reader", done_cmds(3) > load_start);
+      "perf: SGL read p99 %0d cycles alone, %0d cycles beside the list load (%0.1f%% growth), p99 is latency %0d of %0d in order",
+      alone, loaded, 100.0 * growth, (99 * latency.size() + 99) / 100, latency.size());
+  $display(
+      "perf: list load completed %0d commands and %0d host reads in the reader's %0d cycles, at least %0d of %0d commands in flight throughout",
+      load_done, load_reads, window_cycles, load_low, load_depth);
+
+  // The load must be there for the whole window, or the bound shows nothing
+  expect_true("the list load completed no command beside the reader", load_done > 0);
+  expect_true($sformatf("the list load fell to %0d commands in flight", load_low),
+              load_low >= load_depth / 2);
   if (growth > LatencyGrowthLimit) begin
     failures++;
     $error("test: read p99 grew %0.1f%%, target at most 25%%", 100.0 * growth);
