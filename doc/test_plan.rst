@@ -333,6 +333,16 @@ Tests
      - The unique-write target with SGL commands, all eight queues on one
        namespace, once with SGL1 as a Data Block and once as a Last Segment of
        two Data Blocks, and 4 KiB reads at depth 4 through SGL against PRP.
+   * - perf_unique_writes_sgl_32k
+     - Unique 32 KiB writes through SGL, eight queues at depth 32 on one
+       namespace, with the models at the full rate of the performance tests.
+       SGL1 is a Last Segment of eight 4 KiB Data Blocks, and in a second
+       run a Segment that starts a chain of four segments of two Data Blocks
+       each. Each queue writes its own 1,024 LBAs, so no two writes in flight
+       share a chunk. The window runs from the completion that ends 320
+       chunks of warm-up to the one that ends 384 more, and the rate (the
+       bytes completed in it over its cycles) must reach 21 bytes per cycle
+       in both runs.
    * - token_buckets
      - Namespace 3 throttled by its byte bucket (2,048 bytes per 256 cycles)
        and namespace 4 by its command bucket (one per 256 cycles), both

@@ -12,7 +12,8 @@ task automatic run_sgl_test(string name, output bit found);
       "sgl_psdt_opcodes",
       "sgl_list_errors",
       "sgl_bucket_reads",
-      "perf_unique_writes_sgl"
+      "perf_unique_writes_sgl",
+      "perf_unique_writes_sgl_32k"
   };
   found = 1'b0;
   foreach (names[i]) if (names[i] == name) found = 1'b1;
@@ -36,6 +37,7 @@ task automatic run_sgl_test(string name, output bit found);
     "sgl_list_errors": sgl_list_errors();
     "sgl_bucket_reads": sgl_bucket_reads();
     "perf_unique_writes_sgl": perf_unique_writes_sgl();
+    "perf_unique_writes_sgl_32k": perf_unique_writes_sgl_32k();
     default: found = 1'b0;
   endcase
 endtask
@@ -1051,4 +1053,89 @@ task perf_unique_writes_sgl();
   $display("perf: 4 KiB read p99 at depth 4, %0d cycles through PRP and %0d through SGL (%0.1f%%)",
            prp_p99, sgl_p99, 100.0 * (real'(sgl_p99) - real'(prp_p99)) / real'(prp_p99));
   env.quiesce_and_check();
+endtask
+
+// One queue held at `depth` unique 32 KiB writes, each through eight 4 KiB
+// Data Blocks with `per_segment` of them in a segment (0 for one Last
+// Segment), walking its own LBA range
+task flood_queue_32k(int unsigned qid, int unsigned nsid, int unsigned depth,
+                     longint unsigned first_lba, longint unsigned lbas, int unsigned per_segment);
+  longint unsigned offset = 0;
+  longint unsigned lengths[$];
+  bit buckets[$];
+  for (int block = 0; block < 8; block++) begin
+    lengths.push_back(4096);
+    buckets.push_back(0);
+  end
+  while (!flood_stop) begin
+    content_t contents[$];
+    cbg_host_cmd cmd;
+    if (env.host.pending(qid) >= depth) begin
+      @(negedge env.host_vif.clk);
+      continue;
+    end
+    for (int c = 0; c < 8; c++) contents.push_back(unique_content());
+    cmd = as_sgl(env.make_write(qid, nsid, first_lba + offset, contents));
+    plan(cmd, lengths, buckets, per_segment);
+    env.host.submit(cmd);
+    offset = (offset + 8) % lbas;
+  end
+endtask
+
+// Unique 32 KiB writes through SGL from 8 queues at depth 32 into one
+// namespace, once with SGL1 a Last Segment of eight Data Blocks and once a
+// chain of four segments of two. Each queue has 1,024 LBAs of its own, so no
+// two writes in flight meet on a chunk. The window counts bytes of whole
+// commands, from the completion that ends the warm-up to the one that ends
+// the window.
+task perf_unique_writes_sgl_32k();
+  string shapes[2] = '{"Last Segment of eight Data Blocks", "four segments of two Data Blocks"};
+  int unsigned per_segment[2] = '{0, 2};
+  longint unsigned warmup = 320;
+  longint unsigned window = 384;
+  void'($value$plusargs("perf_warmup=%d", warmup));
+  void'($value$plusargs("perf_window=%d", window));
+  set_full_rate();
+  env.cfg.ns[0].size_lbas = 8192;
+  use_whole_pools();
+  env.host.sgl_excess_percent = 0;
+  env.bring_up(8);
+
+  foreach (shapes[s]) begin
+    longint unsigned start_bytes = done_bytes(1);
+    longint unsigned window_bytes;
+    longint unsigned start_cycle;
+    longint unsigned cycles;
+    real rate;
+    flood_stop = 0;
+    for (int q = 0; q < 8; q++) begin
+      automatic int unsigned index = q;
+      automatic int unsigned count = per_segment[s];
+      fork
+        flood_queue_32k(1 + index, 1, 32, 1024 * index, 1024, count);
+      join_none
+    end
+    wait_done_bytes(1, start_bytes + 4096 * warmup);
+    start_cycle  = tb_cycle;
+    window_bytes = done_bytes(1);
+    wait_done_bytes(1, start_bytes + 4096 * (warmup + window));
+    cycles = tb_cycle - start_cycle;
+    window_bytes = done_bytes(1) - window_bytes;
+    flood_stop = 1;
+    env.wait_all_done();
+    rate = real'(window_bytes) / real'(cycles);
+    $display(
+        "perf: unique 32 KiB writes through SGL (%s) %0.2f bytes per cycle (%0d chunks in %0d cycles after %0d)",
+        shapes[s], rate, window_bytes / 4096, cycles, warmup);
+    if (rate < WriteTarget) begin
+      failures++;
+      $error("test: %0.2f bytes per cycle with %s, target at least %0.1f", rate, shapes[s],
+             WriteTarget);
+    end
+    env.quiesce_and_check();
+  end
+endtask
+
+task wait_done_bytes(int unsigned nsid, longint unsigned bytes);
+  while (done_bytes(nsid) < bytes) @(negedge env.host_vif.clk);
 endtask
