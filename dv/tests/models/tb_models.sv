@@ -261,7 +261,8 @@ module tb_models;
     host_axi.write_order.report_stalls = 1;
     host_axi.aw_ready_percent = 80;
     host_axi.w_ready_percent = 80;
-    $display("selftest: host write order, aw_with_own_w stalls a master that holds data for its address");
+    $display(
+        "selftest: host write order, aw_with_own_w stalls a master that holds data for its address");
   endtask
 
   // DRAM: line writes then reads with many IDs outstanding
