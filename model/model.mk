@@ -1,6 +1,6 @@
 # Protocol models, checked with rumur
 
-MODEL_DIR := build/model
+MODEL_DIR := $(BUILD)/model
 MODEL_TIMEOUT := 300
 RUMUR ?= rumur
 RUMUR_FLAGS := --pack-state off --deadlock-detection stuck --colour off
@@ -17,14 +17,29 @@ MODEL_PASS_RUNS := \
   pipeline_digest_delay2|pipeline| \
   pipeline_hazard_delay1|pipeline|s/Part:_1;/Part:_2;/;s/WriteDelay:_2;/WriteDelay:_1;/ \
   pipeline_hazard_delay2|pipeline|s/Part:_1;/Part:_2;/ \
-  pipeline_block_table|pipeline|s/Part:_1;/Part:_3;/
+  pipeline_block_table|pipeline|s/Part:_1;/Part:_3;/ \
+  extent_two_tasks|extent_protocol|s/TaskCount:_3;/TaskCount:_2;/ \
+  extent_pack_empty|extent_protocol|s/Family:_0;/Family:_1;/;s/ImageLast:_5;/ImageLast:_1;/ \
+  extent_pack_open|extent_protocol|s/Family:_0;/Family:_1;/;s/ImageFirst:_1;/ImageFirst:_2;/;s/ImageLast:_5;/ImageLast:_2;/ \
+  extent_pack_shared|extent_protocol|s/Family:_0;/Family:_1;/;s/ImageFirst:_1;/ImageFirst:_3;/;s/ImageLast:_5;/ImageLast:_3;/ \
+  extent_pack_closed|extent_protocol|s/Family:_0;/Family:_1;/;s/ImageFirst:_1;/ImageFirst:_4;/;s/ImageLast:_5;/ImageLast:_4;/ \
+  extent_pack_raw|extent_protocol|s/Family:_0;/Family:_1;/;s/ImageFirst:_1;/ImageFirst:_5;/ \
+  extent_fail_empty|extent_protocol|s/Family:_0;/Family:_2;/;s/ImageLast:_5;/ImageLast:_1;/ \
+  extent_fail_open|extent_protocol|s/Family:_0;/Family:_2;/;s/ImageFirst:_1;/ImageFirst:_2;/;s/ImageLast:_5;/ImageLast:_2;/ \
+  extent_fail_shared|extent_protocol|s/Family:_0;/Family:_2;/;s/ImageFirst:_1;/ImageFirst:_3;/;s/ImageLast:_5;/ImageLast:_3;/ \
+  extent_fail_closed|extent_protocol|s/Family:_0;/Family:_2;/;s/ImageFirst:_1;/ImageFirst:_4;/;s/ImageLast:_5;/ImageLast:_4;/ \
+  extent_fail_raw|extent_protocol|s/Family:_0;/Family:_2;/;s/ImageFirst:_1;/ImageFirst:_5;/
 
 # Runs with a mechanism switched off must find their counterexample: name, model, sed script, message
 MODEL_FAIL_RUNS := \
   pipeline_digest_no_acquire_forwarding|pipeline|s/ForwardAcquire:_true;/ForwardAcquire:_false;/|at_most_one_owner_per_key \
   pipeline_digest_no_release_forwarding|pipeline|s/ForwardRelease:_true;/ForwardRelease:_false;/|waiters_link_to_an_older_live_entry \
   pipeline_hazard_no_acquire_forwarding|pipeline|s/Part:_1;/Part:_2;/;s/ForwardAcquire:_true;/ForwardAcquire:_false;/|at_most_one_owner_per_key \
-  pipeline_block_table_no_line_lock|pipeline|s/Part:_1;/Part:_3;/;s/LineLock:_true;/LineLock:_false;/|stale_block_table_read
+  pipeline_block_table_no_line_lock|pipeline|s/Part:_1;/Part:_3;/;s/LineLock:_true;/LineLock:_false;/|stale_block_table_read \
+  extent_live_bit_at_decrement|extent_protocol|s/TaskCount:_3;/TaskCount:_2;/;s/Family:_0;/Family:_1;/;s/LiveClearedByDecrement:_false;/LiveClearedByDecrement:_true;/|push_of_a_block_still_indexed \
+  extent_open_block_freed|extent_protocol|s/TaskCount:_3;/TaskCount:_2;/;s/OpenBlockFreed:_false;/OpenBlockFreed:_true;/|the_open_block_is_never_on_the_free_ring \
+  extent_write_failure_frees_block|extent_protocol|s/TaskCount:_3;/TaskCount:_2;/;s/WriteFailureFreesBlock:_false;/WriteFailureFreesBlock:_true;/|push_of_a_block_with_a_counted_extent \
+  extent_delete_by_block|extent_protocol|s/TaskCount:_3;/TaskCount:_2;/;s/DeleteMatchesSlot:_true;/DeleteMatchesSlot:_false;/|delete_of_the_index_entry_of_a_counted_extent
 
 model_field = $(subst _, ,$(word $(2),$(subst |, ,$(1))))
 model_name = $(word 1,$(subst |, ,$(1)))
