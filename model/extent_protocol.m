@@ -1269,6 +1269,11 @@ invariant "at rest a slot is live exactly while it is counted"
       -> (blocks[b].slots[s].live = (blocks[b].slots[s].count > 0))
   endforall endforall;
 
+invariant "at rest the index names only live extents"
+  atRest() -> forall i: IndexEntryId do
+    index[i].valid -> blocks[index[i].extent.block].slots[index[i].extent.slot].live
+  endforall;
+
 invariant "at rest every block is free, open or closed with a live extent"
   atRest() -> forall b: Block do
     blocks[b].state = Closed -> anyLive(b)
