@@ -545,10 +545,10 @@ begin
     mapLba(1, 1, 1);
     mapLba(2, 1, 1);
   case 4:
-    -- contents 1 and 2 packed into the closed block 1
+    -- contents 1 and 2 packed into the closed block 1, content 2 in three sectors in every family
     startBlock(1, Closed);
     storeExtent(1, 1, compressedLength(1, true), 1);
-    storeExtent(1, 2, compressedLength(2, true), 2);
+    storeExtent(1, 2, SectorsPerBlock - 1, 2);
     mapLba(1, 1, 1);
     mapLba(2, 1, 2);
   case 5:
