@@ -70,6 +70,82 @@ A zero fill is answered with BeOk once its last line write was accepted.
 Responses come in completion order, not request order. ``idle`` is asserted
 when no context is in use and the data paths are empty.
 
+Compressed extents and decoders
+-------------------------------
+
+This section is specified ahead of its RTL and is not built in this revision.
+With compression a request names an extent (first sector and sector count)
+instead of a whole block, and the flash command carries both fields. A write
+streams ``8 x count`` buffer lines from the start of the task's buffer, where
+the compression farm has left the LZ4 stream, and the streamer writes zeros
+after the exact length. A read, verify or merge read of a raw extent works as
+before. A read of a compressed extent goes through a decoder, in two steps
+that hold different resources.
+
+First, when the flash read is issued, the request takes only an input RAM
+from a pool. An input holds 3,584 bytes (56 lines), and the pool has
+``4 x NumLz4Dec`` inputs (32 in the full configuration, 8 in the layout
+configuration). Each domain has a floor of inputs that only it may take and a
+cap on the inputs it holds, both set in the compression domain table. A
+domain takes from its floor first and then from the shared rest (the pool
+minus every floor), up to its cap. A command that finds no input it may take
+stays in its queue and the arbiter passes to the next domain, so the read
+beat stream is never held and one domain's merges cannot take every input.
+The read beats are written into the input.
+
+Second, once every beat of an extent has arrived, the extent waits for a
+decoder. The NumLz4Dec decoders (8 in the full configuration, 2 in the layout
+configuration) are granted by deficit round robin over domains, with the
+domain's ``backend_weight`` and a cost of one extent, so no decoder is held
+across flash latency. A decoder parses at least one sequence per cycle and
+copies up to 16 bytes per cycle into its own 4 KiB window, and the input is
+freed when the decode ends. Completed window lines go to the task's buffer
+for a read or merge (only the lines of the sectors in ``sectors``, as for a
+raw read) or to the comparator for a verify.
+
+The decoder gets the exact length with the request and checks the stream as
+it goes. It stops at the first of these faults:
+
+- a match offset of 0, or one that points before the first byte produced,
+- output that would pass 4,096 bytes,
+- a sequence that reads past the exact length,
+- input that ends at the exact length with fewer than 4,096 bytes produced,
+- 4,096 bytes produced before the input reaches the exact length.
+
+A stream with a fault answers BeDecodeErr for a read or merge and BeMismatch
+for a verify, and pulses decoder_error. A valid stream of 4,096 bytes has at
+most 1,024 sequences, and at 16 bytes per cycle its copies take at most 256
+cycles, so a decode ends within 1,280 cycles plus the pipeline. A verify of a
+constant-time command is answered 1,312 cycles after its decoder grant,
+whatever the decode took, and the decoder itself is free as soon as it is
+done. The result waits in the request's context meanwhile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Input RAMs
+     - ``4 x NumLz4Dec``, 3,584 bytes each
+   * - Decoders
+     - NumLz4Dec, at least one sequence and up to 16 bytes per cycle
+   * - Decode of a valid stream
+     - 300 to 600 cycles for typical data, at most 1,280 plus the pipeline
+   * - Constant-time verify answer
+     - 1,312 cycles after the decoder grant
+   * - Decoder arbitration
+     - deficit round robin over domains, ``backend_weight``, cost 1 extent
+
+We reserve only inputs at issue because the review of the plan found that
+decoders reserved at issue are held across flash latency. A flood of
+unaligned 512-byte-format writes over compressed data then merge-reads
+through every decoder, and a reader of compressed data in another domain
+waits behind about 256 merges. The tests of this section are to be written
+with the RTL: decoder unit tests on streams from LZ4_compress_default and
+LZ4_compress_HC and on streams that end early or late, and the top-level
+read-isolation test with a flood of unaligned writes over compressed data.
+
 Verification
 ------------
 

@@ -53,6 +53,51 @@ that let us check only the list heads. The shares keep the store at the tag
 count, keep the lists as they are, and keep the weaker hold inside the
 domain that floods it.
 
+Holds with compression
+----------------------
+
+This section is specified ahead of its RTL and is not built in this revision.
+Compression makes a unique chunk slower by the compression time, about 4,200
+cycles, but not a duplicate. If the namespaces that compress and those that
+do not shared their domain's means, a duplicate of a namespace without
+compression would be held toward a unique mean that it never pays, by over
+10%. So with compression the hold keeps the running means and the class
+lists per domain and compress mode. A domain then has six means and six
+lists, and a result joins the list of its domain, its command's compress
+mode and its class. The oldest held result of a domain is the oldest of its
+six list heads, picked a cycle ahead as now, with six compares instead of
+three.
+
+The holds also grow to about the compression time, so at the full write rate
+about 26 results of one domain are held at once, against a share of 16 today.
+Every further duplicate would then release one early, and a rewrite of data
+that is already stored would complete about 1,700 cycles early. The store
+therefore has twice as many entries as there are task tags, and each share
+resets to a sixteenth of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure with compression
+     - Full
+     - Layout
+   * - Means and class lists per domain
+     - 6
+     - 6
+   * - Hold store entries
+     - 512
+     - 128
+   * - Reset share per domain (DOM_CT_SHARE)
+     - 32
+     - 8
+
+The tests for this section are to be written with the RTL: the top-level
+constant-time test with a probe whose compression time lies far from its
+domain's mean, the same with compressing and non-compressing namespaces in
+one domain, and a domain that rewrites stored data with compression on,
+which checks the 2% target and the early-release count.
+
 Interrupt coalescing
 --------------------
 

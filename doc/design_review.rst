@@ -352,3 +352,92 @@ S10 are its findings.
      - The walker's inputs open at the first clock edge after reset, as every
        other port does.
      - Unit: ``sgl_walk`` ``reset``.
+
+Review of the LZ4 and extent store plan
+---------------------------------------
+
+The plan for LZ4 compression and the extent store was reviewed before any of
+its RTL, by working cases through it against the requirements and the
+specification of the built block. Rows L1 to L5 are its findings, and the
+plan and the specification carry each fix. The reviewer found no fault in
+two allocations into one open block, a close meeting the death of a block's
+last extent, a pin meeting a dying slot, write failures or a reset with open
+blocks, and the extent protocol model checks the first four of these.
+Compression is not built in this revision, so apart from the model runs
+every test in this table is still to be written, together with the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Compression time depends on the content. A constant-time tenant
+       writes unique chunks whose compression time lies far from that of a
+       probe chunk C, which drags its domain's unique mean away from C's. A
+       new C then completes at its own compression time and a held duplicate
+       at the mean, so one write shows whether another tenant holds C,
+       although the class means agree. Namespaces with and without
+       compression in one domain hold duplicates to a mixed unique mean, over
+       10% off for the namespace without it, and verify decodes add the same
+       kind of content-dependent time to duplicates.
+     - high
+     - For constant-time commands the compression farm answers a fixed time
+       after it took the chunk, and a verify decode answers a fixed 1,312
+       cycles after its decoder grant. Means and hold lists are kept per
+       domain and compress mode.
+     - Not written: top-level constant-time test with a probe whose
+       compression time lies far from its domain's mean, comparing duplicate
+       and unique latency per write, and the same with compressing and
+       non-compressing namespaces in one domain.
+   * - L2
+     - With compression the hold grows to about 4,500 cycles, so about 26
+       results of a domain are held at once at the full write rate, against a
+       reset share of 16. Every further duplicate forces an early release,
+       and a rewrite of stored data completes about 1,700 cycles early.
+     - medium
+     - A hold store of twice the task tags (512 in the full configuration)
+       and a reset share of 32 per domain.
+     - Not written: constant-time test of a domain rewriting stored data with
+       compression on, checking the 2% target and the early-release count.
+   * - L3
+     - Decoders reserved at flash issue are held across the flash latency. A
+       flood of unaligned 512-byte-format unique writes over compressed data
+       merge-reads through every decoder, and a reader of compressed data in
+       another domain waits behind about 256 merges, which roughly doubles
+       its p99. The decode time was also not bounded at 600 cycles.
+     - medium
+     - Only an input RAM is reserved at issue, from a pool with a floor and
+       a cap per domain. Decoders are granted by deficit round robin over
+       domains once the extent has arrived. Eight decoders in the full
+       configuration, each at least one sequence per cycle, and the bound
+       restated as 1,280 cycles plus the pipeline.
+     - Not written: read-isolation test with a flood of unaligned
+       512-byte-format writes over compressed data.
+   * - L4
+     - The plan stored only the sector count. An LZ4 block has no end
+       marker, so LZ4_decompress_safe fails on a padded length, and the
+       planned check of every stored extent against lz4 could not run.
+     - medium
+     - The exact length is stored with the extent (block line, L2P and
+       index entries) and passed to the decoder, which checks that the
+       stream ends there.
+     - Not written: reference-model check of every stored extent with
+       LZ4_decompress_safe over its exact length, and decoder unit tests of
+       streams that end early or late.
+   * - L5
+     - Clearing the live bit after the delete is a second write of the block
+       line and a close is another, so the claim that DRAM accesses stay as
+       they are was wrong, and namespaces without compression would pay too.
+     - low
+     - A raw block is closed at allocation and has one slot, so it is
+       pushed right after its delete with no further line write. The budget
+       is restated at about 13.5 line accesses per overwriting compressed
+       chunk.
+     - Not written: DRAM access counts reported by the unique-write tests
+       with and without compression. The model runs ``extent_*`` of
+       ``make model`` check the raw free path.

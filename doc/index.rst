@@ -106,6 +106,41 @@ failed write is undone.
 
 A failed read during the overflow reload leaves that overflow slot empty.
 
+Extent locations
+----------------
+
+This section is specified ahead of its RTL and is not built in this revision.
+With compression the stored unit is an extent (block, slot), and an entry
+carries its whole location beside the digest: block, slot, first sector,
+compressed bit and exact length, at the bit positions given in the
+specification's section on metadata with extents. The entry still fits one
+line, and the bucket and overflow layouts do not change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Request
+     - Outcome with extents
+   * - IdxLookup
+     - IdxHit carries the whole location, so a duplicate's pin and commit
+       need no block line read.
+   * - IdxUpsert
+     - Writes the whole location, both for a new entry and for one it
+       replaces.
+   * - IdxReadLoc
+     - IdxDone carries domain, digest and the whole location.
+   * - IdxDelete
+     - Clears the entry only if it names the request's block and slot
+       (IdxDone), else IdxMiss.
+
+Deleting by (block, slot) matters once extents share a block. A pin that
+finds an extent dying takes the miss path, and its new extent may land in the
+same open block as the dying one. Its upsert replaces the digest's entry with
+the new (block, slot). A delete that matched on the block alone would then
+remove the new extent's entry when the old extent's free steps run, and the
+new extent would stay stored but no longer be found by its duplicates.
+
 Numbers for verification
 ------------------------
 

@@ -1000,3 +1000,399 @@ Firmware stops fetch, waits for idle, cleans the cache and reads the ring head
 and tail. After the reset it loads the same head and tail with the ring-load
 register before enabling the controller. The index overflow store is mirrored
 in DRAM, and the block reloads it whenever the controller is enabled.
+
+Compression and the extent store
+--------------------------------
+
+Compression is specified here ahead of its RTL and is not built in this
+revision. A block of this revision reads 0 in the compress bit of the
+build-options register, ignores the compress bit of a namespace and uses the
+released DRAM layouts above. Everything in this section describes the block as
+it will be once the compression farm (cbg_lz4), the decoders and the extent
+store are built.
+
+Extents
+~~~~~~~
+
+With compression, the unit of storage is an extent: 1 to 8 consecutive
+512-byte sectors inside one 4 KiB flash block, named by (block, slot). A
+block holds up to four extents in slots 0 to 3, and an extent never crosses a
+block. A chunk that is stored raw is slot 0 of a block of its own and fills
+it. A chunk that compresses to at most 3,584 bytes (7 sectors) is stored
+compressed, and compressed extents are packed into their domain's open block.
+Each domain has at most one open block. A block is open while extents are
+still being packed into it and closed afterwards, and a closed block never
+takes another extent.
+
+Reference counts are now kept per extent. An extent's count is the number
+of L2P entries that name its (block, slot), saturating at 2^32 - 1 as
+before. Each slot also has a live bit. It is set when the slot is
+allocated and cleared only after the extent has been freed, which is after its
+index entry is deleted. A block goes back to the free ring when it is closed
+and none of its slots is live. A slot is never used twice while its block is
+allocated, so a (block, slot) names new data only after its block has passed
+through the ring.
+
+For example, domain 2 has block 100 open with a fill pointer of 6, holding a
+2-sector extent in slot 0 and a 4-sector extent in slot 1. A chunk that
+compresses to 1,500 bytes needs 3 sectors, which do not fit, so block 100 is
+closed with 2 sectors left empty and the chunk goes to slot 0 of a new open
+block taken from the ring. A chunk of 400 bytes would have gone to slot 2 of
+block 100, at sector 6.
+
+Compress mode
+~~~~~~~~~~~~~
+
+A namespace compresses when its ``compress`` bit is set. The bit may change at
+any time and is sampled per command at dispatch, like the dedup, verify and
+constant-time bits. Every chunk of a compressing command that is stored as
+new data is compressed in the LZ4 block format (no frame, no checksum) before
+its space is allocated. That covers an index miss, dedup off, a failed pin and
+a verify mismatch. The input is always the whole 4,096-byte chunk, since a
+partial chunk is merged first. A result of at most 3,584 bytes is stored
+compressed, with its exact length in bytes, and anything larger is stored raw.
+Compression never fails a command.
+
+Hashing and the index see only the uncompressed chunk. A duplicate
+references whatever is stored for its digest, compressed or raw, whatever
+its own namespace's mode, so every read path handles both forms. All-zero
+chunks are still recorded as zero and take no extent.
+
+A compressed extent takes ``ceil(length / 512)`` sectors, where ``length`` is
+its exact stored length (1 to 3,584). A raw extent takes 8 sectors.
+
+Flash commands
+~~~~~~~~~~~~~~
+
+Two command fields give the sectors of the block that a read or write
+covers. A command for a whole block carries 0 and 8, so a back end that only
+serves whole blocks sees the released interface.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``flash_cmd_first``
+     - 3
+     - First sector of the extent in the block, 0 to 7.
+   * - ``flash_cmd_count``
+     - 4
+     - Number of sectors, 1 to 8, with ``first + count`` at most 8.
+
+A write carries 8 beats per sector, so ``8 x count`` beats, with
+``flash_wr_tlast`` on the last one, and a read returns as many beats. Beat
+``j`` of a command holds bytes ``512 x first + 64 j`` to ``512 x first + 64 j
++ 63`` of the block. A write of a compressed extent carries the LZ4 stream
+from its first byte, and the bytes after the exact length up to the end of the
+last sector are written as zeros. The back end must accept writes to
+disjoint sectors of one block in any order, and flush and FUA keep their
+meaning per command.
+
+Metadata in card DRAM with extents
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block table grows to one 64-byte line per block, at ``blk_table_base +
+block x 64``. The line holds the block's header and four slots of 112 bits.
+Slot ``i`` starts at bit ``b = 64 + 112 i``, so at bits 64, 176, 288 and 400.
+
+.. list-table:: Block line
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Field
+     - Bits
+     - Meaning
+   * - domain
+     - [3:0]
+     - Dedup domain of the block.
+   * - open
+     - [4]
+     - 1 while the block is its domain's open block, 0 once it is closed.
+   * - fill
+     - [11:8]
+     - Sectors handed out so far, 0 to 8. The next extent starts here.
+   * - slots used
+     - [14:12]
+     - Slots handed out so far, 0 to 4. The next extent takes this slot.
+   * - live mask
+     - [19:16]
+     - Bit ``i`` is the live bit of slot ``i``.
+   * - count
+     - [b+31:b]
+     - Reference count of slot ``i``.
+   * - location kind
+     - [b+33:b+32]
+     - Index location of the extent: 0 none, 1 bucket, 2 overflow.
+   * - bucket
+     - [b+63:b+34]
+     - Bucket of the index entry.
+   * - index slot
+     - [b+69:b+64]
+     - Entry within the bucket (0 to 7), or overflow slot (0 to 63).
+   * - first sector
+     - [b+74:b+72]
+     - First sector of the extent.
+   * - compressed
+     - [b+75]
+     - 1 for a compressed extent, 0 for a raw one.
+   * - length
+     - [b+87:b+76]
+     - Exact stored length in bytes of a compressed extent, 0 for a raw one.
+
+Bits 63:20 of the header and bits ``b+111:b+88`` of each slot are reserved
+and written as 0. A raw block has slot 0 with first sector 0, compressed 0
+and length 0, and its fill pointer and slots used are 8 and 1.
+
+The L2P entry and the index entry carry the same location, so neither a read
+nor a duplicate's commit needs the block line to find its data.
+
+.. list-table:: L2P entry (8 bytes)
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Field
+     - Bits
+     - Meaning
+   * - block
+     - [39:0]
+     - Block number.
+   * - state
+     - [41:40]
+     - 0 unmapped, 1 zero, 2 mapped.
+   * - slot
+     - [43:42]
+     - Slot of the extent.
+   * - first sector
+     - [46:44]
+     - First sector of the extent.
+   * - compressed
+     - [47]
+     - 1 for a compressed extent.
+   * - length
+     - [59:48]
+     - Exact stored length of a compressed extent, 0 for a raw one.
+
+The entry uses 60 of its 64 bits (40 + 2 + 2 + 3 + 1 + 12), and bits 63:60
+are reserved. A raw extent has bits 59:42 at 0, so its L2P entry is the
+released one.
+
+The index entry keeps its released fields (digest [255:0], block [295:256],
+domain [299:296], valid [300]) and gains the rest of the location: slot
+[302:301], first sector [305:303], compressed [306] and length [318:307].
+Bits 511:319 are reserved.
+
+Allocation and close
+~~~~~~~~~~~~~~~~~~~~
+
+A chunk is allocated space after it has been compressed, with its sector
+count:
+
+1. A raw chunk (8 sectors) takes the block at the ring head. Its line is
+   written closed, with slot 0 live and a count of 1. The domain's open block
+   is not touched.
+2. A compressed chunk of ``n`` sectors goes into its domain's open block if
+   that block has used fewer than four slots and its fill pointer plus ``n``
+   is at most 8. It takes the next slot, starts at the fill pointer, gets a
+   count of 1, and the fill pointer moves up by ``n``.
+3. Otherwise the open block is closed and a new block is taken from the ring
+   head and opened, and the chunk goes to its slot 0.
+
+A close writes the block's line with ``open`` cleared and adds the sectors
+after its fill pointer to the sectors_empty statistic. If none of the block's
+slots is live, the close also pushes it to the free ring. An allocation that
+needs a new block while the ring is empty fails the chunk with Capacity
+Exceeded. In step 3 the close comes before the ring is read, so the open block
+stays closed even when the chunk fails. If that close pushed the block, the
+ring is no longer empty and the same block serves the allocation.
+
+Firmware can ask the block to close every open block by writing the
+BLK_CLOSE register. The block then closes the open block of each domain in
+turn, and sets the close_done event once the last of these line writes has
+been answered by the metadata cache. Allocations go on meanwhile, so a
+domain whose block was closed may open a new one at its next compressed
+chunk. Firmware therefore stops fetch and waits for idle before the close
+whenever it needs every block closed, which it does before a planned reset
+and before it checks the DRAM image.
+
+Freeing
+~~~~~~~
+
+When a decrement takes an extent's count to zero, the chunk task frees the
+extent in this order:
+
+1. It reads the index entry at the extent's index location, if it has one.
+2. If that entry names the extent's (block, slot), the task takes ownership
+   of the digest, deletes the entry if it still names that (block, slot), and
+   releases the digest.
+3. For a compressed extent it then clears the slot's live bit, and if the
+   block is closed and no slot is live any more, it pushes the block to the
+   free ring. For a raw extent it pushes the block without writing its line.
+
+Every change to a block line is a read-modify-write under that line's lock,
+so a close and the clearing of a live bit take effect in one order or the
+other, never interleaved.
+
+A write that fails after its two retries gives back its extent. The slot's
+count drops to 0 and its live bit is cleared, and the block goes to the ring
+if it is closed and no slot is live any more. Its sectors stay unused until
+the block has been freed. For a raw extent this pushes the block, as the
+released design does.
+
+Requests that meet on one block or extent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These outcomes add to `Requests that meet`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests
+     - Outcome
+   * - Two allocations into one open block
+     - They take effect in the order the map unit accepts them. Each gets
+       its own slot and its own sectors. The second closes the block and
+       opens a new one if the first left no room for it.
+   * - A close (by an allocation or by BLK_CLOSE) and the free of the
+       block's last live extent
+     - Either order. The block is pushed to the ring exactly once, by
+       whichever comes second: a close that finds no live slot, or the
+       clearing of the last live bit of a closed block. A block with a live
+       slot is never pushed, so the index never names an extent of a block on
+       the ring.
+   * - A pin and the close of the pinned extent's block
+     - The close changes no count, so the pin succeeds or fails as it would
+       without the close.
+   * - A pin on an extent whose count has fallen to 0
+     - The pin fails. The chunk is compressed and stored as a new extent,
+       which may land in the same open block, and its upsert replaces the
+       digest's index entry. The free of the old extent then finds that the
+       entry names another (block, slot) and deletes nothing.
+   * - A write failure of a packed extent
+     - The chunk fails with Write Fault. Only its own slot is given back.
+       The other extents of the block keep their data and counts, and an
+       open block stays open.
+   * - A decoder error and other requests for the same extent
+     - The error ends only the request that read the extent. The extent,
+       its count and its index entry are unchanged.
+   * - A reset with open blocks
+     - The open blocks of the chip are forgotten and their lines still show
+       ``open``. Firmware closes them when it rebuilds the metadata, as
+       described under `Resets with compression`_.
+   * - A change of compress mode with commands in flight
+     - Each command keeps the mode it was dispatched with.
+
+Decoder errors
+~~~~~~~~~~~~~~
+
+A compressed extent is decoded with its exact length. The stream is
+malformed when a match offset is 0 or points before the first byte produced,
+when the output would pass 4,096 bytes, when a sequence reads past the exact
+length, when the input ends at the exact length with fewer than 4,096 bytes
+produced, or when 4,096 bytes have been produced before the input reaches the
+exact length. Each malformed stream counts in the decoder_error statistic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Outcome of a malformed stream
+   * - Read
+     - The chunk fails with Unrecovered Read Error (2/81h). None of its data
+       is written to the host.
+   * - Merge read of a partial write
+     - The write's chunk fails with Unrecovered Read Error and keeps its old
+       content.
+   * - Verify read
+     - Counts as a mismatch (verify_mismatch and decoder_error). The chunk
+       is stored as new data that is not indexed.
+
+A media error on a compressed extent is retried as for any flash read.
+
+Constant-time completion with compression
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+How long compression takes depends on the content, and so does a decode.
+Without care, a tenant could write its own unique chunks with a compression
+time far from that of a probe chunk, which drags its domain's unique mean
+away from the probe, and then tell from one write of the probe whether it
+was a duplicate. With compression the block therefore keeps these rules for
+commands dispatched with const_time set:
+
+- The compression of a chunk is answered a fixed number of cycles after an
+  engine took it, whether it compressed or not. The number is the engine's
+  worst case and is given in the document of the compression unit.
+- A verify read of a compressed extent is answered 1,312 cycles after a
+  decoder took the extent, whatever the decode took, and also when the
+  stream was malformed.
+- The running means and the hold queues are kept per domain and compress
+  mode, so each domain has six means (three classes in each mode). The mode
+  of a chunk is the compress bit its command was dispatched with. The means
+  of compressing commands are seeded from the compression domain table.
+- The hold store has twice as many entries as there are task tags (512 in the
+  full configuration, 128 in the layout configuration), and every
+  DOM_CT_SHARE resets to a sixteenth of it (32 and 8 entries).
+
+The rules of `Constant-time completion`_ hold otherwise as they stand. Note
+that the flash transfer of an extent still takes 8 cycles per sector, so a
+chunk's span depends on its stored size by at most 56 cycles. We leave this
+in, because unique and duplicate chunks of one content move the same number
+of sectors, and the constant-time tests with compression measure it.
+
+Statistics with compression
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Five statistics are added (offsets in the register document):
+
+- chunk_compressed counts chunks stored as compressed extents,
+- chunk_raw counts chunks of compressing commands stored raw because their
+  result was over 3,584 bytes,
+- stored_bytes adds the stored length of every extent written without
+  error, which is the exact length of a compressed extent and 4,096 for a
+  raw one,
+- sectors_empty adds the sectors left empty after the fill pointer when a
+  block is closed,
+- decoder_error counts malformed streams.
+
+The compression ratio of a period is then 4,096 times the chunks stored over
+stored_bytes, and the packing loss is sectors_empty.
+
+Resets with compression
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The open block of each domain is kept on chip and mirrored in its line, and
+a reset forgets it. Before a planned reset firmware stops fetch, waits for
+idle, writes BLK_CLOSE and waits for close_done, and then cleans the cache and
+reads the ring head and tail as before. After the reset no domain has an open
+block, and the first compressed chunk of each domain opens one.
+
+After an unplanned reset, firmware rebuilds the metadata from the L2P tables.
+It sets each slot's count to the number of L2P entries that name its (block,
+slot), sets the live bit of exactly the slots whose count is not 0, deletes
+the index entries whose extent has a count of 0, and writes every block line
+closed, including those that show ``open``. It then puts every block with no
+live slot on the free ring. The sectors after the fill pointer of a block
+that was open stay unused until the block is freed.
+
+Checks of the DRAM image
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+After every open block has been closed, the DRAM image must meet these
+checks, which replace the released count and partition checks:
+
+- Every block is either on the free ring or closed with at least one live
+  slot.
+- No two live slots of a block overlap, and every live slot lies below the
+  fill pointer.
+- A slot is live exactly when its count is not 0, and its count equals the
+  number of L2P entries that name its (block, slot).
+- Every L2P entry and index entry that names an extent carries the first
+  sector, compressed bit and length of that extent's slot.
+- Every index entry names a live slot, so none names an extent of a block
+  on the free ring.
+- Every stored compressed extent decodes with LZ4_decompress_safe over its
+  exact length to the chunk that was written.

@@ -137,6 +137,73 @@ reload waits for a cycle without a push commit, because a load in that cycle
 would lose the tail's step. A ring load by firmware clears a pending prefetch
 failure.
 
+Extents, packing and close
+--------------------------
+
+This section is specified ahead of its RTL and is not built in this revision.
+With compression the unit keeps one open block per domain on chip (block
+number, fill pointer and slots used, 16 entries) and mirrors it in that
+block's line, which grows to 64 bytes with four slots as given in the
+specification's section on metadata with extents. A line now holds a single
+block, so a line lock is a block lock. Every change to a line stays one
+read-modify-write under its lock, including a close and the clearing of a
+live bit, so two of them on one block always take effect one after the other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Request
+     - Outcome with extents
+   * - MapAlloc
+     - Carries the sector count (1 to 8). Eight sectors take the block at
+       the ring head, which is written closed with slot 0. Fewer go into the
+       domain's open block if it has a free slot and room after its fill
+       pointer. Otherwise the open block is closed first and a new block is
+       opened from the ring. MapOk carries block, slot and first sector. An
+       empty ring answers MapRingEmpty, after the close.
+   * - MapPin, MapDecrement, MapSetLoc
+     - Act on the count or location of one (block, slot). MapReachedZero
+       also tells whether the extent is compressed. MapDecrement never
+       touches the live bit.
+   * - MapClearLive
+     - Clears the live bit of one slot. If the block is closed and no slot
+       is live, pushes the block to the ring. Answers MapOk once both writes
+       are answered.
+   * - MapGiveBack
+     - For a failed write: takes the slot's count from 1 to 0 and then acts
+       as MapClearLive.
+   * - MapPush
+     - Unchanged. The free steps of a raw extent use it, with no write of
+       the block's line.
+   * - MapCloseAll
+     - Closes the open block of every domain in turn, pushing each one that
+       has no live slot, and answers once the last line write is answered.
+       Firmware starts it through BLK_CLOSE.
+
+The free steps of a packed extent are decrement, index read, delete under
+the digest, and MapClearLive. The live bit must not be cleared by the
+decrement. A close between the decrement and the delete would then find no
+live slot and push a block that the index still names, and the protocol model
+finds exactly that when the rule is switched off. A raw block is closed at
+allocation and has one slot, so no close can meet its death, and its push
+needs no line write.
+
+An open block is never pushed, even when none of its slots is live, because
+the unit would go on packing into it. Its dead slots and their sectors stay
+unused until the block is closed and freed. The close adds the sectors after
+the fill pointer to the sectors_empty statistic, and each allocation adds its
+stored length to stored_bytes.
+
+A close inside MapAlloc comes before the ring is read, so a block that the
+close pushes can serve the same allocation. If the ring was empty, the
+allocation then waits for the prefetch read of that block, like any
+allocation that finds the FIFO empty while the ring is not.
+
+Freeing a packed extent costs one more line write than a raw one (the live
+bit), and a close costs one, so an overwriting compressed chunk takes about
+13.5 line accesses against 12 for a raw one.
+
 Numbers for verification
 ------------------------
 

@@ -9,7 +9,7 @@ before writing their RTL. ``model/chunk_protocol.m`` is the message model, in
 which every request and response between the sequencer and the servers is an
 explicit message. ``model/pipeline.m`` is the cycle model of the key tables
 and of the block table read-modify-write. ``make model`` (from
-``model/model.mk``) builds every run into ``build/model/`` and fails on any
+``model/model.mk``) builds every run into ``$(BUILD)/model/`` and fails on any
 invariant violation, deadlock, liveness failure or run over five minutes.
 
 Message model
@@ -410,3 +410,350 @@ with a cache clean and the four checks of the requirements on the DRAM image.
      - The read returns zeros. With the read submitted first, it returns A
        and the deallocate's commit waits until the read's data is in the
        buffer.
+
+Extent model
+------------
+
+Compression changes the counting and freeing protocol that the message model
+checks, because the stored unit becomes an extent (block, slot) and several
+extents share a block. ``model/extent_protocol.m`` is a second message model,
+written in the same style as the first and run before any RTL of the extent
+store. Compression is not built in this revision, so the model checks the
+specified protocol, not RTL. We kept it in a file of its own so that the runs
+of the released model stay exactly as they were.
+
+The model keeps everything of the chunk model that extents touch: the
+sequencer with its digest table and hazard chains, the index, the map unit
+and the back end, all exchanging explicit messages, where a response that the
+task's phase does not expect is an error. On top of that it contains:
+
+* block lines with slots, a fill pointer, a count of slots used, the open
+  and closed states, and per slot the live bit, count, index location, first
+  sector, length and the content written there,
+* one open block, into which compressed writes are packed, and raw writes
+  that take a block of their own, closed at allocation,
+* the close of the open block when a compressed write finds no free slot or
+  no room, and firmware's close request, which can come at any moment,
+* the free steps of the plan: decrement, index read by location, delete by
+  (digest, block, slot) under the digest, then the live bit clear and the
+  push for a packed extent, or the push alone for a raw one,
+* a write that fails after its retries and gives back its slot,
+* Capacity Exceeded when an allocation needs a new block and the ring is
+  empty,
+* writes with dedup on and off, reads and deallocates.
+
+How far a content compresses is fixed in the model. Content 1 compresses to
+one sector and content 2 to three, and a write with compression off is raw
+(four sectors). With two slots and four sectors per block, two extents of
+content 1 use up the slots with room left, two of content 2 overflow the room
+with a slot free, and one of each fills the block exactly.
+
+.. list-table:: Extent model sizes
+   :header-rows: 1
+
+   * - constant
+     - value
+     - meaning
+   * - TaskCount
+     - 3 (2 in the full mix)
+     - chunk tasks, tags never reused
+   * - LbaCount
+     - 2
+     - chunks of one namespace
+   * - ContentCount
+     - 2
+     - contents, and so digests, of one domain
+   * - BlockCount
+     - 3
+     - flash blocks
+   * - SlotsPerBlock
+     - 2 (4 in the design)
+     - extents per block
+   * - SectorsPerBlock
+     - 4 (8 in the design)
+     - sectors per block, the size of a raw extent
+   * - IndexSize
+     - 2
+     - index entries
+   * - CountLimit
+     - 2
+     - saturation limit of a count
+   * - CloseRequests
+     - 1
+     - firmware close requests per run
+
+Each run starts from one of five images, with all tasks entering their
+chains before any step, as in the chunk model.
+
+.. list-table:: Start images
+   :header-rows: 1
+
+   * - image
+     - contents
+   * - 1 (empty)
+     - both LBAs unmapped, every block on the ring
+   * - 2 (open)
+     - LBA 1 holds content 1, alone in the open block
+   * - 3 (shared)
+     - both LBAs share the extent of content 1 in the open block, at the count
+       limit
+   * - 4 (closed)
+     - contents 1 and 2 packed into a closed block, one at each LBA
+   * - 5 (raw)
+     - content 2 raw in a closed block at LBA 2, content 1 in the open block
+       at LBA 1
+
+The checks are:
+
+* An extent's count equals the L2P entries that name it, plus the pins and
+  allocations that tasks hold and the decrements they owe. At rest a slot
+  is live exactly while its count is not 0.
+* No sector belongs to two live extents of a block, and every extent lies
+  below its block's fill pointer. An allocation never takes a slot that was
+  handed out before while the block was allocated.
+* The free ring holds exactly the free blocks, the open block is never on
+  it, and a block is pushed only when no slot is counted and no packed slot is
+  live. At rest every block is free, open or closed with a live extent.
+* The index never names a free block, and every entry names an extent
+  holding its digest's content with the same first sector and length. At
+  rest it names only live extents. L2P
+  entries likewise name only live extents with their own sectors. An index
+  delete never removes the entry of a counted extent.
+* A pin, read or write never reaches a free block or sectors of no live
+  extent, and a pin never reaches other content.
+* At most one owner per digest and one index entry per digest.
+* A read returns the data of the newest older task on its chunk that
+  committed.
+* No deadlock.
+
+Runs of the extent model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full mix at three tasks did not finish within the five-minute limit
+(one start image alone passed 7.7 million states in that time), so ``make
+model`` checks the full mix at two tasks and runs two families of task kinds
+at three tasks, one run per start image. Family 1 has compressed writes with
+dedup on and deallocates. Family 2 has the same with content 2 stored raw,
+and lets every write fail after its retries. The times below are rumur's own,
+from ``make model`` on an eight-core machine that other jobs kept at a load
+average between 27 and 53. The largest run took 98 s of its 300 s limit.
+The two-task run took 12 s early on, when the machine was nearly idle,
+against 44 s under that load.
+
+.. list-table:: Runs of the extent model in make model
+   :header-rows: 1
+
+   * - run
+     - contents
+     - states
+     - time
+     - result
+   * - extent_two_tasks
+     - 2 tasks, every kind (writes with dedup and compression on or off,
+       write failures, reads, deallocates), all 5 images
+     - 1,487,396
+     - 44 s
+     - no error
+   * - extent_pack_empty
+     - 3 tasks, family 1, image 1
+     - 958,671
+     - 29 s
+     - no error
+   * - extent_pack_open
+     - 3 tasks, family 1, image 2
+     - 1,276,809
+     - 38 s
+     - no error
+   * - extent_pack_shared
+     - 3 tasks, family 1, image 3
+     - 2,032,911
+     - 85 s
+     - no error
+   * - extent_pack_closed
+     - 3 tasks, family 1, image 4
+     - 2,066,569
+     - 85 s
+     - no error
+   * - extent_pack_raw
+     - 3 tasks, family 1, image 5
+     - 2,075,613
+     - 94 s
+     - no error
+   * - extent_fail_empty
+     - 3 tasks, family 2, image 1
+     - 1,536,929
+     - 50 s
+     - no error
+   * - extent_fail_open
+     - 3 tasks, family 2, image 2
+     - 1,319,716
+     - 54 s
+     - no error
+   * - extent_fail_shared
+     - 3 tasks, family 2, image 3
+     - 2,119,785
+     - 76 s
+     - no error
+   * - extent_fail_closed
+     - 3 tasks, family 2, image 4
+     - 2,321,940
+     - 98 s
+     - no error
+   * - extent_fail_raw
+     - 3 tasks, family 2, image 5
+     - 2,092,349
+     - 70 s
+     - no error
+
+The runs with a rule switched off are part of ``make model`` and must report
+their counterexample. Each runs at two tasks and took under 30 s, build
+included.
+
+.. list-table:: Runs that must fail
+   :header-rows: 1
+
+   * - run
+     - rule switched off
+     - check that failed
+     - counterexample
+   * - extent_live_bit_at_decrement
+     - The decrement clears the live bit.
+     - push of a block still indexed
+     - Write A to LBA 2 (a new packed extent in a new open block), then
+       deallocate LBA 2. The decrement takes the extent to zero and clears
+       its live bit, firmware's close finds no live slot and pushes the
+       block, while the index still names the extent.
+   * - extent_open_block_freed
+     - The last live bit clear pushes an open block.
+     - the open block is never on the free ring
+     - A packed write alone in the open block fails, and its give-back
+       pushes the block that the map unit goes on packing into.
+   * - extent_write_failure_frees_block
+     - A failed write gives back its block, as in the released design.
+     - push of a block with a counted extent
+     - Two packed writes share the open block, and the first one's write
+       fails. Its give-back pushes the block while the second holds its
+       extent.
+   * - extent_delete_by_block
+     - The free steps match the index entry on the block alone.
+     - delete of the index entry of a counted extent
+     - Write A to LBA 2, where LBA 1 holds A alone in the open block, while
+       LBA 1 is overwritten. The pin finds A's extent dying, and the new
+       extent of A lands in slot 2 of the same block and replaces the entry.
+       The free steps of slot 1 then delete the entry of slot 2.
+
+Findings of the extent model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the rules of the plan and the decisions below, the model found no
+violation at the sizes above. Each of the four rules in the table above is
+needed, because breaking it gives a counterexample.
+
+Two of them confirm the plan. The live bit must stay set until after the
+delete, or a close frees a block that the index names. A failed write must
+give back its slot, not its block, or it frees its neighbours. The other two
+are rules the plan implied and the model made precise. An open block whose
+extents have all died must stay allocated until it is closed, and the delete
+and the free steps' index read must match (block, slot), not the block alone,
+because a pin that finds an extent dying can store the new extent in the same
+open block.
+
+While writing the checks we first required every counted extent with an
+index location to find its own digest's entry there. That is not true, and
+the model showed why. An extent whose pin saturated is replaced in the index
+by a new extent and keeps its stale location, and when the new extent dies
+its free deletes that entry. The stale location is harmless, because the
+old extent's own free later finds no entry naming it and deletes nothing, as
+decision 6 of the chunk model says, so we dropped that check.
+
+Decisions for extents
+~~~~~~~~~~~~~~~~~~~~~
+
+The plan left these points open. The model checks the protocol with them,
+and the RTL must follow them.
+
+1. A compressed allocation that finds no room closes the open block before
+   it reads the ring, so a block that this close pushes can serve the same
+   allocation. An empty ring then fails the chunk with Capacity Exceeded,
+   and the close stands.
+2. The decrement never touches the live bit. Its answer carries the index
+   location and whether the extent is raw, so the free steps need no other
+   read of the line.
+3. The last free step of a packed extent is one read-modify-write of the
+   line that clears the live bit and, if the block is closed and no slot is
+   live, pushes the block. A close is another read-modify-write of the same
+   line, so the two are ordered by the line lock, and whichever comes second
+   pushes. A raw block is pushed without a line write.
+4. Slots are handed out by the count of slots used in the line and sectors
+   by the fill pointer, and neither ever moves back. Dead slots of an open
+   block stay dead until the block has been through the ring.
+5. A failed write takes its slot's count from 1 to 0 and then acts as the
+   last free step. It releases its digest after that, and then waits for its
+   turn in the chain and leaves it without an L2P write, as a chunk that
+   meets Capacity Exceeded does.
+6. Firmware's close request is a map unit operation like any other. It takes
+   each open block's line lock in turn, and allocations go on around it.
+
+What the extent model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model has one domain, so the open blocks of several domains, which share
+only the ring, are not checked against each other. It has two slots and four
+sectors per block instead of four and eight. Compression is instantaneous and
+its result is a fixed function of the content and the mode. It leaves out
+verify mode and decoder errors (a verify mismatch stores through the same
+path as a failed pin), partial writes and their merges, all-zero chunks,
+flush and FUA, media errors on reads, DRAM errors, a full index, tag reuse,
+constant-time holds, resets and firmware's rebuild. Each map operation is
+atomic, which stands for the line lock, and the on-chip copy of the open
+block is not modelled apart from its line. At three tasks reads and writes
+with dedup off are not checked, and every write has dedup and compression on.
+
+We did not change the pipeline model. With extents a block line holds one
+block, so the line lock becomes a block lock, and the close and the live bit
+clear take the same lock path as a pin, which the block table part checks.
+
+Tests to be written from the extent model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample becomes a test. None of these tests is written yet,
+because they need the RTL of the extent store. Unless stated, a test runs
+in one domain and a compressing namespace with 4 KiB LBAs, and ends with
+BLK_CLOSE, a cache clean and the checks of the DRAM image with extents.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - ``extent_close_meets_free`` (unit test of cbg_map_ref, and top level
+       ``lz4_close_meets_free``)
+     - LBA 0 holds a compressible chunk A alone in the open block. Deallocate
+       LBA 0 and write BLK_CLOSE, with the close landing between the
+       decrement and the delete. In the unit test: MapDecrement to zero,
+       MapCloseAll, then MapClearLive, and the same with the close last.
+     - The block is pushed to the ring once, after the index delete, by
+       whichever of the close and the live bit clear comes second.
+   * - ``lz4_open_block_all_dead``
+     - Write two compressible chunks to LBAs 0 and 1, then deallocate both,
+       then write a third chunk, and only then BLK_CLOSE.
+     - The open block is not pushed while open, the third chunk is packed
+       after the dead slots, and the block reaches the ring only after the
+       close and the third chunk's deallocate.
+   * - ``lz4_packed_write_fault``
+     - Two compressible chunks packed into one open block, with media errors
+       on all three attempts of the second one's write.
+     - Write Fault for the second chunk only. The first reads back intact
+       with count 1, the block stays open, and after the first chunk's
+       deallocate and BLK_CLOSE the block is pushed once.
+   * - ``lz4_dying_slot_same_block``
+     - LBA 1 holds chunk A alone in the open block. Write A to LBA 0 while
+       LBA 1 is overwritten with other data, so that A's pin fails.
+     - The new extent of A takes a later slot of the same block and the
+       index names it. The free of slot 0 deletes nothing, and a later write
+       of A to LBA 2 is a duplicate of the new extent.
+   * - ``lz4_raw_free`` (unit test of cbg_map_ref, ``extent_raw_free``)
+     - Free a raw extent and a packed extent, counting line writes.
+     - The raw block is pushed with no write of its line, and the packed
+       extent's free writes its line once more than the raw one.

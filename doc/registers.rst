@@ -294,6 +294,76 @@ The header and the register package name these indices too, from
 ``CBG_STAT_CHUNK_HELD`` (``StatChunkHeld``) to ``CBG_STAT_CT_EARLY``
 (``StatCtEarly``).
 
+Registers for compression
+-------------------------
+
+These registers are specified ahead of the compression RTL and are not built
+in this revision, where their addresses read 0 and ignore writes like any
+unmapped address, and NS_CTRL bit 5 has no effect. Firmware finds out whether
+compression is built from the compress bit of the build-options register
+(BUILD), which reads 1 only in a block built with it.
+
+======  ==================  ======  ========================================================
+Offset  Register            Access  Fields and side effects
+======  ==================  ======  ========================================================
+0x080   STATUS              RO      adds close_busy (2), set from a BLK_CLOSE write until
+                                    the last close is answered
+0x0B4   BLK_CLOSE           WO      writing bit 0 as 1 closes the open block of every
+                                    domain, ignored while close_busy is set
+0x0C0   EVENTS              W1C     adds close_done (10), set when a BLK_CLOSE has finished
+0x0C4   EVENT_ENABLE        RW      grows to bits 10:0
+======  ==================  ======  ========================================================
+
+Namespace n gains ``compress`` in NS_CTRL bit 5 (0x800 + 0x40 n). Like the
+dedup, verify and constant-time bits, it may change at any time and is
+sampled per command at dispatch.
+
+DOM_CT_SHARE grows to ct_share (9:0), and its reset becomes a sixteenth of a
+hold store of twice the task tags (32 in the full configuration, 8 in the
+layout configuration).
+
+Compression domain table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Domain d has four read-write registers at 0x300 + 0x10 d, which feed
+``dom_cfg[d]`` and fill the range 0x300 to 0x3FF.
+
+======  ===============  ===================================================================
+Offset  Register         Fields
+======  ===============  ===================================================================
+0x0     DOM_CTC_UNIQUE   ct_seed_unique (19:0) of the compress mode
+0x4     DOM_CTC_DUP      ct_seed_dup (19:0) of the compress mode
+0x8     DOM_CTC_WAITED   ct_seed_waited (19:0) of the compress mode
+0xC     DOM_DEC_POOL     dec_floor (5:0), reset pool / 16; dec_cap (13:8), reset pool / 2
+======  ===============  ===================================================================
+
+The three seeds work like DOM_CT_UNIQUE, DOM_CT_DUP and DOM_CT_WAITED for the
+means of commands dispatched with compress set. A write restarts that mean
+from the value written. The pool of DOM_DEC_POOL is the decoder input pool,
+``4 x NumLz4Dec`` entries (32 in the full configuration, 8 in the layout
+configuration), so the resets are a floor of 2 and a cap of 16 in the full
+configuration and a floor of 0 and a cap of 4 in the layout configuration.
+Firmware keeps the floors of all domains at or below the pool size in sum.
+
+Statistics for compression
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The statistics range grows to 0x200 to 0x29F with five more 48-bit counters,
+read and written like counters 0 to 14. Counters 15, 16 and 19 count pulses,
+and counters 17 and 18 add a value each time.
+
+==  =================  ===================================================================
+i   Counter            Counts
+==  =================  ===================================================================
+15  chunk_compressed   chunks stored as compressed extents
+16  chunk_raw          chunks of compressing commands stored raw, their result being over
+                       3,584 bytes
+17  stored_bytes       the stored length of every extent written (4,096 for a raw one),
+                       summed
+18  sectors_empty      the sectors after the fill pointer of every block closed, summed
+19  decoder_error      compressed extents whose stream the decoder found malformed
+==  =================  ===================================================================
+
 Mailbox
 -------
 
