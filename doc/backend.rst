@@ -115,7 +115,9 @@ it goes. It stops at the first of these faults:
 A stream with a fault answers BeDecodeErr for a read or merge and BeMismatch
 for a verify, and pulses decoder_error. A valid stream of 4,096 bytes has at
 most 1,024 sequences, and at 16 bytes per cycle its copies take at most 256
-cycles, so a decode ends within 1,280 cycles plus the pipeline. A verify of a
+cycles, so a decode ends within 1,280 cycles plus the decoder's pipeline,
+which must be at most 32 cycles deep. A malformed stream stops earlier. A
+verify of a
 constant-time command is answered 1,312 cycles after its decoder grant,
 whatever the decode took, and the decoder itself is free as soon as it is
 done. The result waits in the request's context meanwhile.
@@ -131,7 +133,8 @@ done. The result waits in the request's context meanwhile.
    * - Decoders
      - NumLz4Dec, at least one sequence and up to 16 bytes per cycle
    * - Decode of a valid stream
-     - 300 to 600 cycles for typical data, at most 1,280 plus the pipeline
+     - 300 to 600 cycles for typical data, at most 1,280 plus a pipeline of
+       at most 32
    * - Constant-time verify answer
      - 1,312 cycles after the decoder grant
    * - Decoder arbitration

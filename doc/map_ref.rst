@@ -184,16 +184,15 @@ live bit, so two of them on one block always take effect one after the other.
 The free steps of a packed extent are decrement, index read, delete under
 the digest, and MapClearLive. The live bit must not be cleared by the
 decrement. A close between the decrement and the delete would then find no
-live slot and push a block that the index still names, and the protocol model
-finds exactly that when the rule is switched off. A raw block is closed at
+live slot and push a block that the index still names, and the extent protocol
+model finds exactly that when the rule is switched off. A raw block is closed at
 allocation and has one slot, so no close can meet its death, and its push
 needs no line write.
 
 An open block is never pushed, even when none of its slots is live, because
 the unit would go on packing into it. Its dead slots and their sectors stay
 unused until the block is closed and freed. The close adds the sectors after
-the fill pointer to the sectors_empty statistic, and each allocation adds its
-stored length to stored_bytes.
+the fill pointer to the sectors_empty statistic.
 
 A close inside MapAlloc comes before the ring is read, so a block that the
 close pushes can serve the same allocation. If the ring was empty, the

@@ -334,7 +334,8 @@ Offset  Register         Fields
 0x0     DOM_CTC_UNIQUE   ct_seed_unique (19:0) of the compress mode
 0x4     DOM_CTC_DUP      ct_seed_dup (19:0) of the compress mode
 0x8     DOM_CTC_WAITED   ct_seed_waited (19:0) of the compress mode
-0xC     DOM_DEC_POOL     dec_floor (5:0), reset pool / 16; dec_cap (13:8), reset pool / 2
+0xC     DOM_DEC_POOL     dec_floor (5:0), reset to pool / 16, and dec_cap (13:8), reset to
+                         pool / 2
 ======  ===============  ===================================================================
 
 The three seeds work like DOM_CT_UNIQUE, DOM_CT_DUP and DOM_CT_WAITED for the
