@@ -1131,7 +1131,7 @@ Slot ``i`` starts at bit ``b = 64 + 112 i``, so at bits 64, 176, 288 and 400.
      - Bucket of the index entry.
    * - index slot
      - [b+69:b+64]
-     - Entry within the bucket (0 to 7), or overflow slot (0 to 63).
+     - Entry within the bucket (0 to 3), or overflow slot (0 to 63).
    * - first sector
      - [b+74:b+72]
      - First sector of the extent.

@@ -642,6 +642,14 @@ included.
        extent of A lands in slot 2 of the same block and replaces the entry.
        The free steps of slot 1 then delete the entry of slot 2.
 
+To make sure that the passing runs reach the cases that matter, we also put
+a failing assertion, one at a time, at four points of a copy of the model at
+two tasks: a raw allocation that finds the ring empty, a compressed one that
+finds it empty after its close, a live bit clear that pushes its block and a
+write failure's give-back that pushes its block. Each was reached. A close
+that pushes its block is reached too, since the first rule in the table
+above fails there. These probes are not part of ``make model``.
+
 Findings of the extent model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
