@@ -298,8 +298,9 @@ Registers for compression
 -------------------------
 
 These registers are specified ahead of the compression RTL and are not built
-in this revision, where their addresses read 0 and ignore writes like any
-unmapped address, and NS_CTRL bit 5 has no effect. Firmware finds out whether
+in this revision. There the new addresses read 0 and ignore writes like any
+unmapped address, and the new bits of existing registers (NS_CTRL bit 5,
+STATUS bit 2, EVENTS bit 10) read 0 and have no effect. Firmware finds out whether
 compression is built from the compress bit of the build-options register
 (BUILD), which reads 1 only in a block built with it.
 
