@@ -608,8 +608,8 @@ against 44 s under that load.
 We ran the runs of the chunk and pipeline models again under the same load.
 They all passed except protocol_hazard, which had explored 12.2 million of
 its states when it reached the 300 s limit, twice. protocol_store_single
-passed with 12,187,303 states, and protocol_store_double with 7,270,528 in
-190 s. The chunk model's runs therefore need a machine with less load than
+went over the limit once and passed once, with 12,187,303 states, and
+protocol_store_double passed with 7,270,528 states in 190 s. The chunk model's runs therefore need a machine with less load than
 this one had, or a split like that of the store runs.
 
 The runs with a rule switched off are part of ``make model`` and must report
