@@ -13,7 +13,8 @@ Module                 Job
 =====================  ================================================================
 cbg_prp_split          per-namespace command queues, picks and task creation
 cbg_prp_split_lists    range-list passes of a DSM at the head of its queue
-cbg_prp_split_task     task and split FIFOs, task records, SGL walk starts and cursors
+cbg_prp_split_task     task and split FIFOs, task records, SGL walk starts, prefetch
+                       offers and cursors
 cbg_prp_ranges         DSM range list check and single-range reads
 cbg_prp_resolve        task records, PRP list reads, page pieces of a DMA request
 cbg_prp_host_read      host reads into buffer lines, up to 64 tasks in flight
@@ -149,6 +150,8 @@ serving PRP tasks and admin moves.
 Module                 Job
 =====================  ================================================================
 cbg_sgl_walk           walk at task creation, cursor queue per namespace
+cbg_sgl_walk_fetch     list reads of the walker and its prefetches, window states,
+                       read IDs
 cbg_sgl_resolve        walk at DMA time, task contexts with piece FIFOs
 cbg_sgl_host_read      host pieces into buffer lines, one read ID per context
 cbg_sgl_host_write     buffer lines (or zeros) out to host pieces, Bit Buckets skipped
@@ -192,10 +195,69 @@ its progress, as for a lack of tags or buffers, and the splitter serves the
 other namespaces. cmd_split is offered after the end entry, with the number of
 tasks created and the entry's status.
 
-Each namespace has at most one walk. List beats are read whole and aligned,
-and several namespaces' reads are in flight at once on the walker's eight IDs.
-A namespace may have a second read in flight only while two IDs stay free
-after it, so it takes six namespaces with slow lists to hold every ID.
+Each namespace has at most one walk at a time. List beats are read whole and
+aligned, and several namespaces' reads are in flight at once on the walker's
+eight IDs.
+
+List prefetch
+~~~~~~~~~~~~~
+
+A walk that starts when its command heads the queue would first wait a host
+round trip for the beat that SGL1 points to, so a namespace fed only with SGL
+commands of several chunks would split about one command per round trip. To
+avoid this, the walker reads that first beat ahead for the commands queued
+behind the head, and their walks then run back to back.
+
+Every namespace has four beat windows of two beats each, one per queue slot
+modulo 4 (queue slots 0 and 4 share window 0, and so on). A walk uses the
+window of its command's queue slot. A prefetch writes the first beat of a later
+command straight into that command's window, in the half given by bit 6 of
+SGL1's address, so the walk finds the beat in place when it starts and nothing
+is copied. The windows sit in the walker's eight lane RAMs, which are 256
+entries deep (32 namespaces, four windows, two beats).
+
+A command gets a prefetch when all of these hold:
+
+- it is a Read or Write of more than one task,
+- its SGL1 is a Segment or Last Segment of subtype 0 with a qword-aligned
+  address and a length that is a non-zero multiple of 16,
+- it sits at position 1, 2 or 3 of its namespace queue.
+
+The head is walked already, and a command at position 4 or later shares its
+window with a command ahead of it. So each namespace keeps at most three
+prefetched beats beside the window of its running walk. Commands whose SGL1 is
+a Data Block need no list read, and an SGL1 of another shape is left to the
+walk, which fails it.
+
+The splitter reads a candidate from its queue RAM in a cycle that picks, range
+checks and walk starts leave free, choosing round robin among the namespaces,
+and offers the read to the walker two cycles later. The walker takes the offer
+only if it can load the read in that same cycle. Its read address register and
+an ID must be free, no walk read may be loaded in that cycle, the namespace's
+read rules below must allow it, and the window half must be empty. An offer
+that is not taken is dropped and made again later, so a namespace whose reads
+are held never blocks the prefetches of another.
+
+Walk reads and prefetches share the eight IDs and one set of rules. A
+namespace has at most two list reads in flight, counting both kinds, and it
+may have the second only while two IDs stay free after it. So it still takes
+six namespaces with slow lists to hold every ID. A walk read is loaded before
+a prefetch.
+
+Prefetches are tagged with the command's slot number (``cmd.slot``), and so is
+the walk start. Each window keeps the tag of its prefetch. When the walk that
+starts in the window carries the same tag, it takes the beat over, whether the
+beat has arrived or is still in flight. The walk's end entry then waits for
+that read like for any read of the walk, so a command that fails on its first
+descriptor still ends only after its prefetched beat has returned, and its
+cmd_split and CQE come later. When the tags differ, the beat belongs to a
+command that is not walked in this window. A beat that has arrived is
+discarded, and a read still in flight is marked so that its beat is dropped
+when it arrives. Until then the window half counts as busy, so the new walk
+reads that beat itself only afterwards and waits for the dropped read before
+its end entry. The splitter always walks a prefetched command in its own
+window, so the tag is a guard that keeps a stray beat out of another command's
+walk. List reads in flight, prefetches included, hold the idle flag low.
 
 Walk at DMA time
 ~~~~~~~~~~~~~~~~
