@@ -203,12 +203,16 @@ module cbg_prp_dma
   ns_t                                       walk_entry_rd_ns;
   logic                                      walk_entry_pop;
   ns_t                                       walk_entry_pop_ns;
+  logic                                      walk_prefetch_valid;
+  sgl_prefetch_t                             walk_prefetch;
   logic                                      sgl_req_valid;
   sgl_req_t                                  sgl_req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                      walk_start_ready;
   logic            [          Cfg.NumNs-1:0] walk_entry_avail;
   sgl_walk_entry_t                           walk_entry_rd_data;
+  logic                                      walk_prefetch_ready;
+  logic            [          Cfg.NumNs-1:0] walk_prefetch_ok;
   logic                                      sgl_req_ready;
   logic                                      to_sgl;
   logic                                      to_sgl_data;
@@ -273,9 +277,13 @@ module cbg_prp_dma
       .walk_entry_rd_ns  (walk_entry_rd_ns),
       .walk_entry_pop    (walk_entry_pop),
       .walk_entry_pop_ns (walk_entry_pop_ns),
+      .prefetch_valid    (walk_prefetch_valid),
+      .prefetch          (walk_prefetch),
       .walk_start_ready  (walk_start_ready),
       .walk_entry_avail  (walk_entry_avail),
       .walk_entry_rd_data(walk_entry_rd_data),
+      .prefetch_ready    (walk_prefetch_ready),
+      .prefetch_ok       (walk_prefetch_ok),
       .idle              (split_idle)
   );
 
@@ -429,6 +437,10 @@ module cbg_prp_dma
         .walk_entry_rd_data (walk_entry_rd_data),
         .walk_entry_pop     (walk_entry_pop),
         .walk_entry_pop_ns  (walk_entry_pop_ns),
+        .walk_prefetch_valid(walk_prefetch_valid),
+        .walk_prefetch_ready(walk_prefetch_ready),
+        .walk_prefetch      (walk_prefetch),
+        .walk_prefetch_ok   (walk_prefetch_ok),
         .sgl_req_valid      (sgl_req_valid),
         .sgl_req_ready      (sgl_req_ready),
         .sgl_req            (sgl_req),
@@ -503,6 +515,8 @@ module cbg_prp_dma
     assign walk_start_ready    = 1'b0;
     assign walk_entry_avail    = '0;
     assign walk_entry_rd_data  = '0;
+    assign walk_prefetch_ready = 1'b0;
+    assign walk_prefetch_ok    = '0;
     assign sgl_req_ready       = 1'b0;
     assign to_sgl              = 1'b0;
     assign to_sgl_data         = 1'b0;

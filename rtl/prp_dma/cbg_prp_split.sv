@@ -19,6 +19,7 @@ module cbg_prp_split
     parameter type sgl_walk_start_t = cbg_sgl_pkg::sgl_walk_start_t,
     parameter type sgl_walk_entry_t = cbg_sgl_pkg::sgl_walk_entry_t,
     parameter type sgl_record_t = cbg_sgl_pkg::sgl_record_t,
+    parameter type sgl_prefetch_t = cbg_sgl_pkg::sgl_prefetch_t,
     parameter int unsigned QueueDepth = 8,
     // Commands the dispatcher of cbg_sq_fetch may still send after
     // cmd_ns_ready falls, because it samples the bit when it picks
@@ -67,11 +68,15 @@ module cbg_prp_split
     output ns_t walk_entry_rd_ns,
     output logic walk_entry_pop,
     output ns_t walk_entry_pop_ns,
+    output logic prefetch_valid,
+    output sgl_prefetch_t prefetch,
     // Read only with Cfg.Sgl set
     /* verilator lint_off UNUSEDSIGNAL */
     input logic walk_start_ready,
     input logic [Cfg.NumNs-1:0] walk_entry_avail,
     input sgl_walk_entry_t walk_entry_rd_data,
+    input logic prefetch_ready,
+    input logic [Cfg.NumNs-1:0] prefetch_ok,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic idle
 );
@@ -182,7 +187,7 @@ module cbg_prp_split
   logic                               cursor_ready;
   logic                               cursor_end;
   logic                               walk_launch;
-  logic         [        NsWidth-1:0] walk_launch_ns;
+  logic         [     EntryWidth-1:0] walk_launch_entry;
   logic                               entry_loaded;
   logic                               entry_pending;
   status_t                            walk_status;
@@ -250,7 +255,7 @@ module cbg_prp_split
 
   always_comb begin
     if (check_launch) queue_rd_addr = {check_pick_ns, head[check_pick_ns]};
-    else if (walk_launch) queue_rd_addr = {walk_launch_ns, head[walk_launch_ns]};
+    else if (walk_launch) queue_rd_addr = walk_launch_entry;
     else queue_rd_addr = ram_rd_addr;
   end
 
@@ -401,7 +406,9 @@ module cbg_prp_split
       .sgl_walk_start_t(sgl_walk_start_t),
       .sgl_walk_entry_t(sgl_walk_entry_t),
       .sgl_record_t    (sgl_record_t),
-      .RecordWidth     (RecordWidth)
+      .sgl_prefetch_t  (sgl_prefetch_t),
+      .RecordWidth     (RecordWidth),
+      .QueueDepth      (QueueDepth)
   ) u_task (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -433,6 +440,9 @@ module cbg_prp_split
       .active_walk    (active_walk),
       .queued         (queued),
       .head_walk      (head_walk),
+      .head           (head),
+      .count          (count),
+      .entry_walk     (entry_walk),
       .queue_busy     (pick || check_launch),
       .queue_rd_data  (cmd_t'(ram_rd_data)),
       .active_ns      (active_ns),
@@ -442,10 +452,14 @@ module cbg_prp_split
       .start_ready    (walk_start_ready),
       .entry_avail    (walk_entry_avail),
       .entry_rd_data  (walk_entry_rd_data),
+      .prefetch_ready (prefetch_ready),
+      .prefetch_ok    (prefetch_ok),
       .launch         (walk_launch),
-      .launch_ns      (walk_launch_ns),
+      .launch_entry   (walk_launch_entry),
       .start_valid    (walk_start_valid),
       .start          (walk_start),
+      .prefetch_valid (prefetch_valid),
+      .prefetch       (prefetch),
       .cursor_ready   (cursor_ready),
       .cursor_end     (cursor_end),
       .entry_pending  (entry_pending),

@@ -4,9 +4,12 @@
 // read it from the queue RAM in a cycle the splitter leaves free and start its
 // walk. Each later task of the active command reads the head entry of its
 // namespace's cursor queue, holds it until the task is created and only then
-// pops it, so a parked command loses nothing.
+// pops it, so a parked command loses nothing. Commands queued behind the head
+// are read the same way and offered to the walker, which prefetches their
+// first list beat.
 module cbg_prp_split_task
   import cbg_pkg::*;
+  import cbg_sgl_pkg::*;
 #(
     parameter cbg_cfg_t Cfg = CbgCfgFull,
     parameter type cmd_t = cbg_pkg::cmd_t,
@@ -15,8 +18,13 @@ module cbg_prp_split_task
     parameter type sgl_walk_start_t = cbg_sgl_pkg::sgl_walk_start_t,
     parameter type sgl_walk_entry_t = cbg_sgl_pkg::sgl_walk_entry_t,
     parameter type sgl_record_t = cbg_sgl_pkg::sgl_record_t,
+    parameter type sgl_prefetch_t = cbg_sgl_pkg::sgl_prefetch_t,
     parameter int unsigned RecordWidth = 192,
+    parameter int unsigned QueueDepth = 8,
     localparam int unsigned NsWidth = $clog2(Cfg.NumNs),
+    localparam int unsigned SlotWidth = $clog2(QueueDepth),
+    localparam int unsigned CountWidth = $clog2(QueueDepth + 1),
+    localparam int unsigned EntryWidth = NsWidth + SlotWidth,
     localparam int unsigned XferWidth = 28,
     localparam int unsigned EntryCountWidth = 17
 ) (
@@ -55,6 +63,9 @@ module cbg_prp_split_task
     input logic active_walk,
     input logic [Cfg.NumNs-1:0] queued,
     input logic [Cfg.NumNs-1:0] head_walk,
+    input logic [SlotWidth-1:0] head[Cfg.NumNs],
+    input logic [CountWidth-1:0] count[Cfg.NumNs],
+    input logic [Cfg.NumNs*QueueDepth-1:0] entry_walk,
     input logic queue_busy,
     input cmd_t queue_rd_data,
     input logic [NsWidth-1:0] active_ns,
@@ -64,11 +75,15 @@ module cbg_prp_split_task
     input logic start_ready,
     input logic [Cfg.NumNs-1:0] entry_avail,
     input sgl_walk_entry_t entry_rd_data,
+    input logic prefetch_ready,
+    input logic [Cfg.NumNs-1:0] prefetch_ok,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic launch,
-    output logic [NsWidth-1:0] launch_ns,
+    output logic [EntryWidth-1:0] launch_entry,
     output logic start_valid,
     output sgl_walk_start_t start,
+    output logic prefetch_valid,
+    output sgl_prefetch_t prefetch,
     output logic cursor_ready,
     output logic cursor_end,
     output logic entry_pending,
@@ -171,19 +186,33 @@ module cbg_prp_split_task
   end
 
   if (Cfg.Sgl != 0) begin : g_sgl
-    logic            [Cfg.NumNs-1:0] started;
-    logic            [Cfg.NumNs-1:0] start_need;
-    logic                            pick_valid;
-    // One-hot grant is not needed beside its index
+    localparam int unsigned Entries = Cfg.NumNs * QueueDepth;
+
+    logic            [ Cfg.NumNs-1:0] started;
+    logic            [ Cfg.NumNs-1:0] start_need;
+    logic                             pick_valid;
+    // One-hot grants are not needed beside their index
     /* verilator lint_off UNUSEDSIGNAL */
-    logic            [Cfg.NumNs-1:0] pick_gnt;
+    logic            [ Cfg.NumNs-1:0] pick_gnt;
+    logic            [ Cfg.NumNs-1:0] prefetch_gnt;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic                            launch_reading;
-    logic                            entry_reading;
-    logic                            needs_cursor;
-    logic                            first_task;
-    logic                            entry_want;
-    sgl_walk_entry_t                 entry;
+    logic            [   NsWidth-1:0] launch_ns;
+    logic                             walk_launch;
+    logic                             launch_reading;
+    logic            [   Entries-1:0] prefetched;
+    logic            [ Cfg.NumNs-1:0] prefetch_need;
+    logic            [ SlotWidth-1:0] prefetch_slot       [Cfg.NumNs];
+    logic                             prefetch_pick_valid;
+    logic            [   NsWidth-1:0] prefetch_pick_ns;
+    logic                             prefetch_launch;
+    logic                             prefetch_reading;
+    logic            [EntryWidth-1:0] prefetch_entry;
+    logic                             prefetch_list;
+    logic                             entry_reading;
+    logic                             needs_cursor;
+    logic                             first_task;
+    logic                             entry_want;
+    sgl_walk_entry_t                  entry;
 
     assign first_task = tasks == '0;
 
@@ -219,13 +248,94 @@ module cbg_prp_split_task
         .rst_n    (rst_n),
         .req      (start_need),
         .hold     (1'b0),
-        .accept   (launch),
+        .accept   (walk_launch),
         .gnt_valid(pick_valid),
         .gnt      (pick_gnt),
         .gnt_index(launch_ns)
     );
 
-    assign launch = pick_valid && !queue_busy && !launch_reading && !start_valid;
+    assign walk_launch = pick_valid && !queue_busy && !launch_reading && !start_valid;
+
+    // Prefetch candidates: the first command at queue position 1 to 3 that
+    // walks and was not offered yet. Later positions share a window with a
+    // command ahead of them.
+    always_comb begin
+      for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
+        prefetch_need[ns] = 1'b0;
+        prefetch_slot[ns] = '0;
+        for (int position = int'(SglWalkFrames) - 1; position >= 1; position--) begin
+          logic [SlotWidth-1:0] slot;
+          slot = head[ns] + SlotWidth'(position);
+          if (position < int'(count[ns]) && entry_walk[{NsWidth'(ns), slot}] &&
+              !prefetched[{NsWidth'(ns), slot}]) begin
+            prefetch_need[ns] = prefetch_ok[ns];
+            prefetch_slot[ns] = slot;
+          end
+        end
+      end
+    end
+
+    cbg_rr_arb #(
+        .Requesters(Cfg.NumNs)
+    ) u_prefetch_pick (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req      (prefetch_need),
+        .hold     (1'b0),
+        .accept   (prefetch_launch),
+        .gnt_valid(prefetch_pick_valid),
+        .gnt      (prefetch_gnt),
+        .gnt_index(prefetch_pick_ns)
+    );
+
+    assign prefetch_launch = prefetch_pick_valid && !queue_busy && !walk_launch && !launch_reading &&
+        !prefetch_reading && !prefetch_valid;
+
+    // One queue RAM read serves walk starts and prefetch offers
+    assign launch = walk_launch || prefetch_launch;
+    assign launch_entry = walk_launch ? {launch_ns, head[launch_ns]} :
+        {prefetch_pick_ns, prefetch_slot[prefetch_pick_ns]};
+
+    // SGL1 points to a list the walker can read
+    always_comb begin
+      // The reserved bytes of SGL1 are not looked at
+      /* verilator lint_off UNUSEDSIGNAL */
+      sgl_desc_t sgl1;
+      /* verilator lint_on UNUSEDSIGNAL */
+      sgl1 = {queue_rd_data.prp2, queue_rd_data.prp1};
+      prefetch_list = sgl1.subtype == SglSubAddress &&
+          (sgl1.sgl_type == SglSegment || sgl1.sgl_type == SglLastSegment) &&
+          sgl1.addr[2:0] == '0 && sgl1.length[3:0] == '0 && sgl1.length != '0;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prefetched       <= '0;
+        prefetch_reading <= 1'b0;
+        prefetch_entry   <= '0;
+        prefetch_valid   <= 1'b0;
+        prefetch         <= '0;
+      end else begin
+        prefetch_reading <= prefetch_launch;
+        prefetch_valid   <= 1'b0;
+        if (prefetch_launch) prefetch_entry <= launch_entry;
+
+        // An offer the walker does not take is made again later
+        if (prefetch_reading) begin
+          if (prefetch_list) begin
+            prefetch_valid <= 1'b1;
+            prefetch.ns    <= queue_rd_data.ns;
+            prefetch.frame <= sgl_frame_t'(prefetch_entry[SlotWidth-1:0]);
+            prefetch.tag   <= queue_rd_data.slot;
+            prefetch.addr  <= {queue_rd_data.prp1[HostAddrW-1:6], 6'd0};
+          end else begin
+            prefetched[prefetch_entry] <= 1'b1;
+          end
+        end
+        if (prefetch_valid && prefetch_ready) prefetched[prefetch_entry] <= 1'b1;
+        if (pop) prefetched[{active_ns, head[active_ns]}] <= 1'b0;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -234,13 +344,15 @@ module cbg_prp_split_task
         start_valid    <= 1'b0;
         start          <= '0;
       end else begin
-        launch_reading <= launch;
-        if (launch) started[launch_ns] <= 1'b1;
+        launch_reading <= walk_launch;
+        if (walk_launch) started[launch_ns] <= 1'b1;
         if (pop) started[active_ns] <= 1'b0;
 
         if (launch_reading) begin
           start_valid     <= 1'b1;
           start.ns        <= queue_rd_data.ns;
+          start.frame     <= sgl_frame_t'(head[NsWidth'(queue_rd_data.ns)]);
+          start.tag       <= queue_rd_data.slot;
           start.no_bucket <= queue_rd_data.kind == KindWrite;
           start.sgl1      <= {queue_rd_data.prp2, queue_rd_data.prp1};
           if (queue_rd_data.lba_fmt == LbaFmt4k) begin
@@ -287,12 +399,17 @@ module cbg_prp_split_task
       end
     end
 
-    assign busy = start_valid || launch_reading;
+    assign busy = start_valid || launch_reading || prefetch_reading || prefetch_valid;
 
 `ifndef SYNTHESIS
     // Queue RAM and cursor handshakes
     assert property (@(posedge clk) disable iff (!rst_n) launch |-> !queue_busy)
     else $error("walk start read beside a queue read");
+    assert property (@(posedge clk) disable iff (!rst_n) !(walk_launch && prefetch_launch))
+    else $error("walk start and prefetch read the queue together");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prefetch_valid |-> entry_walk[prefetch_entry] && !prefetched[prefetch_entry])
+    else $error("prefetch offered for a command without a walk or offered before");
     assert property (@(posedge clk) disable iff (!rst_n) entry_pop |-> entry_loaded)
     else $error("cursor taken before it was read");
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -309,21 +426,23 @@ module cbg_prp_split_task
     else $error("walk ended with success before the last task");
 `endif
   end else begin : g_prp
-    assign record        = RecordWidth'(prp_record);
-    assign launch        = 1'b0;
-    assign launch_ns     = '0;
-    assign start_valid   = 1'b0;
-    assign start         = '0;
-    assign cursor_ready  = 1'b1;
-    assign cursor_end    = 1'b0;
-    assign entry_pending = 1'b0;
-    assign entry_loaded  = 1'b0;
-    assign walk_status   = StsSuccess;
-    assign entry_rd_en   = 1'b0;
-    assign entry_rd_ns   = '0;
-    assign entry_pop     = 1'b0;
-    assign entry_pop_ns  = '0;
-    assign busy          = 1'b0;
+    assign record         = RecordWidth'(prp_record);
+    assign launch         = 1'b0;
+    assign launch_entry   = '0;
+    assign start_valid    = 1'b0;
+    assign start          = '0;
+    assign prefetch_valid = 1'b0;
+    assign prefetch       = '0;
+    assign cursor_ready   = 1'b1;
+    assign cursor_end     = 1'b0;
+    assign entry_pending  = 1'b0;
+    assign entry_loaded   = 1'b0;
+    assign walk_status    = StsSuccess;
+    assign entry_rd_en    = 1'b0;
+    assign entry_rd_ns    = '0;
+    assign entry_pop      = 1'b0;
+    assign entry_pop_ns   = '0;
+    assign busy           = 1'b0;
   end
 
 endmodule

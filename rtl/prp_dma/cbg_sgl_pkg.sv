@@ -20,25 +20,51 @@ package cbg_sgl_pkg;
   // Descriptor bounds: per walk at task creation, per task at DMA time
   localparam int unsigned SglTaskDescBound = 2064;
 
+  // Beat windows of the walker per namespace, one per command queue slot
+  // modulo this count, so up to three queued commands have their first beat
+  // prefetched beside the running walk
+  localparam int unsigned SglWalkFrames = 4;
+  localparam int unsigned SglWalkFrameW = $clog2(SglWalkFrames);
+
+  typedef logic [SglWalkFrameW-1:0] sgl_frame_t;
+
+  // State of one beat of a walker window
+  typedef enum logic [1:0] {
+    SglBeatEmpty,
+    SglBeatWait,
+    SglBeatFull,
+    SglBeatError
+  } sgl_beat_e;
+
   // Position in a list: the descriptor that holds the next byte (or a
   // Segment or Last Segment to follow), the bytes of it already used, and
   // where the rest of its segment lies
   typedef struct packed {
-    sgl_desc_t              desc;
-    logic [31:0]            offset;
-    host_addr_t             next;
-    logic [SegLeftW-1:0]    seg_left;
-    logic                   seg_last;
+    sgl_desc_t           desc;
+    logic [31:0]         offset;
+    host_addr_t          next;
+    logic [SegLeftW-1:0] seg_left;
+    logic                seg_last;
   } sgl_cursor_t;
 
   // Walk of a multi-chunk command, started when it heads its namespace queue
   typedef struct packed {
     ns_t         ns;
+    sgl_frame_t  frame;
+    slot_t       tag;
     logic        no_bucket;
     sgl_desc_t   sgl1;
     logic [31:0] xfer_bytes;
     logic [12:0] first_len;
   } sgl_walk_start_t;
+
+  // Read of the first list beat of a command queued behind its namespace's head
+  typedef struct packed {
+    ns_t        ns;
+    sgl_frame_t frame;
+    slot_t      tag;
+    host_addr_t addr;
+  } sgl_prefetch_t;
 
   // Entry of a namespace's cursor queue: a task's cursor, or the walk's end
   typedef struct packed {

@@ -1,7 +1,8 @@
 // Walks the SGL of a multi-chunk command at task creation and queues the
 // cursor of every task after the first, then an end entry with the walk's
 // status. Each namespace runs at most one walk and keeps its list position in
-// a few registers, with a two-beat window of the list in RAM read ahead of it.
+// a few registers, with a two-beat window of the list in RAM read ahead of it
+// by cbg_sgl_walk_fetch, which also prefetches windows for queued commands.
 // A pipelined step shared by all namespaces handles one descriptor per cycle.
 module cbg_sgl_walk
   import cbg_pkg::*;
@@ -10,6 +11,7 @@ module cbg_sgl_walk
     parameter cbg_cfg_t Cfg = CbgCfgFull,
     parameter type sgl_walk_start_t = cbg_sgl_pkg::sgl_walk_start_t,
     parameter type sgl_walk_entry_t = cbg_sgl_pkg::sgl_walk_entry_t,
+    parameter type sgl_prefetch_t = cbg_sgl_pkg::sgl_prefetch_t,
     parameter type haxi_ar_t = cbg_pkg::haxi_ar_t,
     parameter type haxi_r_t = cbg_pkg::haxi_r_t,
     parameter logic [HostIdW-1:0] FirstId = SglWalkFirstId,
@@ -28,6 +30,10 @@ module cbg_sgl_walk
     output sgl_walk_entry_t entry_rd_data,
     input logic entry_pop,
     input ns_t entry_pop_ns,
+    input logic prefetch_valid,
+    output logic prefetch_ready,
+    input sgl_prefetch_t prefetch,
+    output logic [Cfg.NumNs-1:0] prefetch_ok,
     output logic ar_valid,
     input logic ar_ready,
     output haxi_ar_t ar,
@@ -37,13 +43,11 @@ module cbg_sgl_walk
 );
 
   localparam int unsigned NsWidth = $clog2(Cfg.NumNs);
-  localparam int unsigned IdWidth = (Ids > 1) ? $clog2(Ids) : 1;
   localparam int unsigned QueueSlotWidth = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned Lanes = 8;
   localparam int unsigned QwordW = $clog2(Lanes);
   localparam int unsigned DescQwords = 2;
-  localparam int unsigned IdCountW = $clog2(Ids + 1);
   localparam int unsigned LaneWidth = 64;
   localparam int unsigned EntryWidth = $bits(sgl_walk_entry_t);
   localparam int unsigned BoundaryWidth = 13;
@@ -54,7 +58,6 @@ module cbg_sgl_walk
   localparam int unsigned RamFlopBits = 1024;
 
   typedef logic [NsWidth-1:0] ns_index_t;
-  typedef logic [IdWidth-1:0] id_index_t;
   typedef logic [CountWidth-1:0] queue_count_t;
   typedef logic [QueueSlotWidth-1:0] queue_slot_t;
   typedef logic [BoundaryWidth-1:0] boundary_t;
@@ -79,14 +82,6 @@ module cbg_sgl_walk
     logic [31:0] budget;
   } walk_counts_t;
 
-  // A window slot holds the beat whose address bit 6 equals the slot index
-  typedef enum logic [1:0] {
-    SlotEmpty,
-    SlotWait,
-    SlotFull,
-    SlotError
-  } slot_e;
-
   // Walk state per namespace
   logic            [Cfg.NumNs-1:0] active;
   logic            [Cfg.NumNs-1:0] ending;
@@ -95,22 +90,24 @@ module cbg_sgl_walk
   logic            [Cfg.NumNs-1:0] seg_last;
   logic            [Cfg.NumNs-1:0] fresh;
   logic            [Cfg.NumNs-1:0] exhausted;
+  logic            [Cfg.NumNs-1:0] walking;
   host_addr_t                      next_addr        [Cfg.NumNs];
   seg_left_t                       seg_left         [Cfg.NumNs];
-  slot_e                           slot_state       [Cfg.NumNs] [2];
+
+  // Window of each walk: the slot holds the beat whose address bit 6 equals
+  // the slot index
+  sgl_beat_e                       slot_state       [Cfg.NumNs] [2];
+  sgl_frame_t                      walk_frame       [Cfg.NumNs];
+  logic                            beat_write;
+  ns_index_t                       beat_ns;
+  sgl_frame_t                      beat_frame;
+  logic                            beat_slot;
+  logic                            reads_idle;
 
   // Cursor queues
   queue_slot_t                     queue_head       [Cfg.NumNs];
   queue_slot_t                     queue_tail       [Cfg.NumNs];
   queue_count_t                    queue_count      [Cfg.NumNs];
-
-  // Reads in flight, one per ID
-  logic            [      Ids-1:0] id_busy;
-  logic            [ IdCountW-1:0] free_ids;
-  logic                            spare_ids;
-  logic            [ IdCountW-1:0] free_next_ids;
-  ns_index_t                       id_ns            [      Ids];
-  logic            [      Ids-1:0] id_slot;
 
   // Step, first stage
   logic            [Cfg.NumNs-1:0] step_request;
@@ -123,13 +120,14 @@ module cbg_sgl_walk
   host_addr_t                      pick_addr;
   qword_t                          pick_qword;
   logic                            pick_slot;
+  sgl_frame_t                      pick_frame;
 
   // Step, second stage
   logic                            step_valid;
   ns_index_t                       step_ns;
   host_addr_t                      step_read_addr;
-  slot_e                           step_first_beat;
-  slot_e                           step_second_beat;
+  sgl_beat_e                       step_first_beat;
+  sgl_beat_e                       step_second_beat;
   logic            [LaneWidth-1:0] lane_data        [    Lanes];
   start_record_t                   start_record;
   start_record_t                   start_data;
@@ -148,6 +146,7 @@ module cbg_sgl_walk
   logic                            step_release;
   logic                            free_beat;
   logic                            follow;
+  logic                            follow_list;
   logic                            followed;
   ns_index_t                       followed_ns;
 
@@ -164,28 +163,7 @@ module cbg_sgl_walk
   sgl_walk_entry_t                 push_entry;
   logic                            push_room;
 
-  // List reads
-  logic            [Cfg.NumNs-1:0] need_first;
-  logic            [Cfg.NumNs-1:0] need_second;
-  logic            [Cfg.NumNs-1:0] fetch_request;
-  logic                            fetch_valid;
-  // One-hot grant is not needed beside its index
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [Cfg.NumNs-1:0] fetch_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  ns_index_t                       fetch_ns;
-  logic                            fetch_second;
-  logic                            fetch_slot;
-  host_addr_t                      fetch_addr;
-  logic                            id_free;
-  id_index_t                       free_id;
-  logic                            ar_load;
-  id_index_t                       r_index;
-  ns_index_t                       r_ns;
-  logic                            r_slot;
-
   logic                            open;
-  logic                            r_take;
   logic                            pop_take;
   logic                            start_take;
   ns_index_t                       start_ns;
@@ -197,7 +175,6 @@ module cbg_sgl_walk
       .open (open)
   );
 
-  assign r_take = open && r_valid;
   assign pop_take = open && entry_pop;
 
   // Start
@@ -228,96 +205,55 @@ module cbg_sgl_walk
       .rd_data(start_data)
   );
 
-  // List read requests. The second beat of the window is read as soon as the
-  // segment reaches into it, so the walk rarely waits on the host. A second
-  // read in flight needs more than ReserveIds IDs left free after it, so a
-  // few namespaces with slow lists cannot hold every ID.
+  // List reads and prefetches
   always_comb begin
     for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
-      logic   walking;
-      logic   reaches_second;
-      logic   reading;
-      qword_t qword;
-      qword = next_addr[ns][5:3];
-      walking = active[ns] && !ending[ns] && !in_sgl1[ns] && seg_left[ns] != '0 && !exhausted[ns];
-      reading = slot_state[ns][0] == SlotWait || slot_state[ns][1] == SlotWait;
-      reaches_second = seg_left[ns] > seg_left_t'(Lanes / DescQwords) ||
-          ({1'b0, qword} + qword_sum_t'({seg_left[ns][QwordW-1:0], 1'b0})) > qword_sum_t'(Lanes);
-      need_first[ns] = walking && slot_state[ns][next_addr[ns][6]] == SlotEmpty;
-      need_second[ns] = walking && reaches_second && slot_state[ns][!next_addr[ns][6]] == SlotEmpty;
-      fetch_request[ns] = (need_first[ns] || need_second[ns]) && (!reading || spare_ids);
+      walking[ns] = active[ns] && !ending[ns] && !in_sgl1[ns] && seg_left[ns] != '0 && !exhausted[ns];
     end
   end
 
-  cbg_rr_arb #(
-      .Requesters(Cfg.NumNs),
-      .HoldGrant (1'b0)
-  ) u_fetch_pick (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (fetch_request),
-      .hold     (1'b0),
-      .accept   (ar_load),
-      .gnt_valid(fetch_valid),
-      .gnt      (fetch_gnt),
-      .gnt_index(fetch_ns)
+  cbg_sgl_walk_fetch #(
+      .Cfg           (Cfg),
+      .sgl_prefetch_t(sgl_prefetch_t),
+      .haxi_ar_t     (haxi_ar_t),
+      .haxi_r_t      (haxi_r_t),
+      .FirstId       (FirstId),
+      .Ids           (Ids),
+      .ReserveIds    (ReserveIds)
+  ) u_fetch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .open          (open),
+      .active        (active),
+      .walking       (walking),
+      .next_addr     (next_addr),
+      .seg_left      (seg_left),
+      .start_take    (start_take),
+      .start_ns      (start_ns),
+      .start_frame   (start.frame),
+      .start_tag     (start.tag),
+      .free_beat     (free_beat),
+      .free_ns       (step_ns),
+      .free_slot     (next_addr[step_ns][6]),
+      .clear         (follow_list || step_release),
+      .clear_ns      (step_ns),
+      .walk_frame    (walk_frame),
+      .window        (slot_state),
+      .prefetch_valid(prefetch_valid),
+      .prefetch_ready(prefetch_ready),
+      .prefetch      (prefetch),
+      .prefetch_ok   (prefetch_ok),
+      .beat_write    (beat_write),
+      .beat_ns       (beat_ns),
+      .beat_frame    (beat_frame),
+      .beat_slot     (beat_slot),
+      .ar_valid      (ar_valid),
+      .ar_ready      (ar_ready),
+      .ar            (ar),
+      .r_valid       (r_valid),
+      .r             (r),
+      .reads_idle    (reads_idle)
   );
-
-  always_comb begin
-    id_free = 1'b0;
-    free_id = '0;
-    for (int id = int'(Ids) - 1; id >= 0; id--) begin
-      if (!id_busy[id]) begin
-        id_free = 1'b1;
-        free_id = id_index_t'(id);
-      end
-    end
-  end
-
-  assign fetch_second = !need_first[fetch_ns];
-  assign fetch_slot = next_addr[fetch_ns][6] ^ fetch_second;
-  assign fetch_addr = {next_addr[fetch_ns][HostAddrW-1:6] + (HostAddrW - 6)'(fetch_second), 6'd0};
-  assign ar_load = fetch_valid && id_free && (!ar_valid || ar_ready);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_valid <= 1'b0;
-      ar       <= '0;
-    end else if (ar_load) begin
-      ar_valid <= 1'b1;
-      ar       <= '0;
-      ar.id    <= FirstId + HostIdW'(free_id);
-      ar.addr  <= fetch_addr;
-      ar.len   <= 8'd0;
-    end else if (ar_ready) begin
-      ar_valid <= 1'b0;
-    end
-  end
-
-  assign r_index = id_index_t'(r.id - FirstId);
-  assign r_ns = id_ns[r_index];
-  assign r_slot = id_slot[r_index];
-
-  assign free_next_ids = free_ids - IdCountW'(ar_load) + IdCountW'(r_take);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_busy   <= '0;
-      id_slot   <= '0;
-      free_ids  <= IdCountW'(Ids);
-      spare_ids <= Ids > ReserveIds + 1;
-      for (int id = 0; id < int'(Ids); id++) id_ns[id] <= '0;
-    end else begin
-      free_ids  <= free_next_ids;
-      spare_ids <= 32'(free_next_ids) > ReserveIds + 1;
-      if (r_take) id_busy[r_index] <= 1'b0;
-      if (ar_load) begin
-        id_busy[free_id] <= 1'b1;
-        id_ns[free_id]   <= fetch_ns;
-        id_slot[free_id] <= fetch_slot;
-      end
-    end
-  end
 
   // Beat window, one RAM per descriptor qword so that a descriptor crossing
   // into the second beat is read in one cycle
@@ -330,18 +266,18 @@ module cbg_sgl_walk
     end
 
     cbg_ram_1r1w #(
-        .Depth      (2 * Cfg.NumNs),
+        .Depth      (2 * SglWalkFrames * Cfg.NumNs),
         .Width      (LaneWidth),
         .OutputReg  (1'b0),
         .MaxFlopBits(RamFlopBits)
     ) u_lane (
         .clk    (clk),
         .rst_n  (rst_n),
-        .wr_en  (r_take),
-        .wr_addr({r_ns, r_slot}),
+        .wr_en  (beat_write),
+        .wr_addr({beat_ns, beat_frame, beat_slot}),
         .wr_data(r.data[lane*LaneWidth+:LaneWidth]),
         .rd_en  (pick_valid),
-        .rd_addr({pick_ns, lane_slot}),
+        .rd_addr({pick_ns, pick_frame, lane_slot}),
         .rd_data(lane_data[lane])
     );
   end
@@ -354,9 +290,9 @@ module cbg_sgl_walk
       logic first_ok;
       logic second_ok;
       logic in_flight;
-      first_ok = slot_state[ns][next_addr[ns][6]] inside {SlotFull, SlotError};
-      second_ok = slot_state[ns][!next_addr[ns][6]] inside {SlotFull, SlotError};
-      in_flight = slot_state[ns][0] == SlotWait || slot_state[ns][1] == SlotWait;
+      first_ok = slot_state[ns][next_addr[ns][6]] inside {SglBeatFull, SglBeatError};
+      second_ok = slot_state[ns][!next_addr[ns][6]] inside {SglBeatFull, SglBeatError};
+      in_flight = slot_state[ns][0] == SglBeatWait || slot_state[ns][1] == SglBeatWait;
       step_request[ns] = active[ns] && 32'(queue_count[ns]) < QueueDepth;
       if (ending[ns]) step_request[ns] = step_request[ns] && !in_flight;
       else if (!in_sgl1[ns] && seg_left[ns] != '0 && !exhausted[ns])
@@ -382,6 +318,7 @@ module cbg_sgl_walk
   assign pick_addr  = next_addr[pick_ns];
   assign pick_qword = pick_addr[5:3];
   assign pick_slot  = pick_addr[6];
+  assign pick_frame = walk_frame[pick_ns];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,8 +327,8 @@ module cbg_sgl_walk
       followed_ns      <= '0;
       step_ns          <= '0;
       step_read_addr   <= '0;
-      step_first_beat  <= SlotEmpty;
-      step_second_beat <= SlotEmpty;
+      step_first_beat  <= SglBeatEmpty;
+      step_second_beat <= SglBeatEmpty;
     end else begin
       step_valid <= pick_valid;
       followed <= follow;
@@ -413,8 +350,8 @@ module cbg_sgl_walk
     logic [HostAddrW-1:0] delta;
     qword_t read_qword;
     qword_sum_t low_qword;
-    slot_e low_beat;
-    slot_e high_beat;
+    sgl_beat_e low_beat;
+    sgl_beat_e high_beat;
     read_qword = step_read_addr[5:3];
     for (int qword = 0; qword < int'(Lanes); qword++) begin
       window[qword] = lane_data[read_qword+qword_t'(qword)];
@@ -426,8 +363,9 @@ module cbg_sgl_walk
     low_qword = {1'b0, read_qword} + (advanced ? qword_sum_t'(DescQwords) : '0);
     low_beat = low_qword[QwordW] ? step_second_beat : step_first_beat;
     high_beat = (low_qword >= qword_sum_t'(Lanes - 1)) ? step_second_beat : step_first_beat;
-    beats_ready = low_beat inside {SlotFull, SlotError} && high_beat inside {SlotFull, SlotError};
-    beats_error = low_beat == SlotError || high_beat == SlotError;
+    beats_ready = low_beat inside {SglBeatFull, SglBeatError} &&
+        high_beat inside {SglBeatFull, SglBeatError};
+    beats_error = low_beat == SglBeatError || high_beat == SglBeatError;
     if (in_sgl1[step_ns]) desc = start_data.sgl1;
   end
 
@@ -518,7 +456,7 @@ module cbg_sgl_walk
       // Nothing to do, or a stale pick
     end else if (ending[step_ns]) begin
       // The end entry goes out once every read of the walk has returned
-      if (slot_state[step_ns][0] != SlotWait && slot_state[step_ns][1] != SlotWait) begin
+      if (slot_state[step_ns][0] != SglBeatWait && slot_state[step_ns][1] != SglBeatWait) begin
         push_valid = 1'b1;
         push_entry = '0;
         push_entry.walk_end = 1'b1;
@@ -596,6 +534,10 @@ module cbg_sgl_walk
     end
   end
 
+  // Following SGL1 keeps the window, which may already hold the beat
+  // prefetched for this command
+  assign follow_list = follow && !in_sgl1[step_ns];
+
   // Walk state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -635,25 +577,6 @@ module cbg_sgl_walk
         next_addr[step_ns] <= new_next_addr;
         seg_left[step_ns]  <= new_seg_left;
       end
-    end
-  end
-
-  // Window slots. A slot is emptied when the position leaves its beat, and
-  // both when a segment is followed or the walk ends.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
-        slot_state[ns][0] <= SlotEmpty;
-        slot_state[ns][1] <= SlotEmpty;
-      end
-    end else begin
-      if (free_beat) slot_state[step_ns][next_addr[step_ns][6]] <= SlotEmpty;
-      if (follow || step_release) begin
-        slot_state[step_ns][0] <= SlotEmpty;
-        slot_state[step_ns][1] <= SlotEmpty;
-      end
-      if (ar_load) slot_state[fetch_ns][fetch_slot] <= SlotWait;
-      if (r_take) slot_state[r_ns][r_slot] <= (r.resp == 2'b00) ? SlotFull : SlotError;
     end
   end
 
@@ -711,21 +634,12 @@ module cbg_sgl_walk
       logic queued;
       queued = 1'b0;
       for (int ns = 0; ns < int'(Cfg.NumNs); ns++) queued = queued | (queue_count[ns] != '0);
-      idle <= active == '0 && !start_take && id_busy == '0 && !ar_valid && !queued;
+      idle <= active == '0 && !start_take && reads_idle && !queued;
     end
   end
 
 `ifndef SYNTHESIS
   // Ports
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(
-      ar
-  ))
-  else $error("list read withdrawn before it was accepted");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r_take |-> 32'(r.id - FirstId) < Ids && id_busy[r_index])
-  else $error("list beat on an ID with no read in flight");
-  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> r.last)
-  else $error("list read of more than one beat");
   assert property (@(posedge clk) disable iff (!rst_n) pop_take |-> entry_avail[pop_ns])
   else $error("pop of an empty cursor queue");
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -739,29 +653,13 @@ module cbg_sgl_walk
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> 32'(queue_count[step_ns]) < QueueDepth)
   else $error("push into a full cursor queue");
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_take |-> slot_state[r_ns][r_slot] == SlotWait)
-  else $error("list beat for a window slot that waits for none");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_load |-> slot_state[fetch_ns][fetch_slot] == SlotEmpty)
-  else $error("list read into a window slot in use");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      follow |-> slot_state[step_ns][0] != SlotWait && slot_state[step_ns][1] != SlotWait)
-  else $error("segment followed with a list read in flight");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_release |-> slot_state[step_ns][0] != SlotWait && slot_state[step_ns][1] != SlotWait)
+      step_release |-> slot_state[step_ns][0] != SglBeatWait && slot_state[step_ns][1] != SglBeatWait)
   else $error("walk ended with a list read in flight");
   assert property (@(posedge clk) disable iff (!rst_n) !(step_release && start_take && start_ns == step_ns))
   else $error("start and end of one walk in the same cycle");
-
-  // Read IDs
-  assert property (@(posedge clk) disable iff (!rst_n) free_ids == IdCountW'($countones(~id_busy)))
-  else $error("free read ID count out of step");
-  assert property (@(posedge clk) disable iff (!rst_n) spare_ids == (32'(free_ids) > ReserveIds + 1))
-  else $error("spare read ID flag out of step");
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_load && (slot_state[fetch_ns][0] == SlotWait || slot_state[fetch_ns][1] == SlotWait) |->
-      32'(free_ids) > ReserveIds + 1)
-  else $error("second list read of a namespace took a reserved ID");
+      follow && in_sgl1[step_ns] |-> slot_state[step_ns][!desc.addr[6]] != SglBeatFull)
+  else $error("window holds a beat that SGL1 does not point to");
 `endif
 
 endmodule

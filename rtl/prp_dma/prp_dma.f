@@ -6,6 +6,7 @@ rtl/prp_dma/cbg_prp_split.sv
 rtl/prp_dma/cbg_prp_resolve.sv
 rtl/prp_dma/cbg_prp_host_read.sv
 rtl/prp_dma/cbg_prp_host_write.sv
+rtl/prp_dma/cbg_sgl_walk_fetch.sv
 rtl/prp_dma/cbg_sgl_walk.sv
 rtl/prp_dma/cbg_sgl_resolve_wait.sv
 rtl/prp_dma/cbg_sgl_resolve.sv
