@@ -41,6 +41,10 @@ module tb_sgl_walk;
   sgl_walk_entry_t entry_rd_data;
   logic entry_pop;
   ns_t entry_pop_ns;
+  logic prefetch_valid;
+  logic prefetch_ready;
+  sgl_prefetch_t prefetch;
+  logic [Ns-1:0] prefetch_ok;
   logic ar_valid;
   logic ar_ready;
   haxi_ar_t ar;
@@ -51,23 +55,27 @@ module tb_sgl_walk;
   cbg_sgl_walk #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start_valid  (start_valid),
-      .start_ready  (start_ready),
-      .start        (start),
-      .entry_avail  (entry_avail),
-      .entry_rd_en  (entry_rd_en),
-      .entry_rd_ns  (entry_rd_ns),
-      .entry_rd_data(entry_rd_data),
-      .entry_pop    (entry_pop),
-      .entry_pop_ns (entry_pop_ns),
-      .ar_valid     (ar_valid),
-      .ar_ready     (ar_ready),
-      .ar           (ar),
-      .r_valid      (r_valid),
-      .r            (r),
-      .idle         (idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (start_valid),
+      .start_ready   (start_ready),
+      .start         (start),
+      .entry_avail   (entry_avail),
+      .entry_rd_en   (entry_rd_en),
+      .entry_rd_ns   (entry_rd_ns),
+      .entry_rd_data (entry_rd_data),
+      .entry_pop     (entry_pop),
+      .entry_pop_ns  (entry_pop_ns),
+      .prefetch_valid(prefetch_valid),
+      .prefetch_ready(prefetch_ready),
+      .prefetch      (prefetch),
+      .prefetch_ok   (prefetch_ok),
+      .ar_valid      (ar_valid),
+      .ar_ready      (ar_ready),
+      .ar            (ar),
+      .r_valid       (r_valid),
+      .r             (r),
+      .idle          (idle)
   );
 
   // One walk: its start, its list in host memory and what the walker must give
@@ -85,6 +93,15 @@ module tb_sgl_walk;
     longint unsigned start_cycle;
     longint unsigned end_cycle;
     int kind;
+    // Prefetch bookkeeping: list written to host memory, prefetch taken,
+    // list held in one beat, reads in flight and reads made while walking
+    bit launched;
+    bit prefetched;
+    bit one_beat;
+    int unsigned latency;
+    int unsigned reads_out;
+    int unsigned reads_during;
+    longint unsigned last_return;
   endclass
 
   string test_name;
@@ -106,11 +123,26 @@ module tb_sgl_walk;
   longint unsigned slow_first_return;
   int unsigned slow_reads;
 
-  // Walks waiting, started and finished per namespace
+  // Walks waiting, started and finished per namespace, and walks that left
+  // their queue without a walk
   Walk pending[Ns][$];
   Walk current[Ns];
   Walk finished[$];
+  Walk abandoned[$];
   Walk driving;
+  bit hold_start[Ns];
+
+  // Queue slots of the walks: window and tag given at creation
+  int unsigned walk_seq[Ns];
+  int unsigned next_tag;
+  longint unsigned list_offset;
+  bit spread_lists;
+
+  // Prefetch offers
+  bit prefetch_on;
+  Walk offered;
+  int unsigned prefetch_offers;
+  int unsigned prefetch_taken;
 
   // Cursor queue reader
   int unsigned pop_gap_max;
@@ -125,6 +157,7 @@ module tb_sgl_walk;
     int unsigned     ns;
   } host_read_t;
   host_read_t host_reads[$];
+  Walk read_owner[$];
   int unsigned outstanding[Ns];
   longint unsigned reads_total;
   longint unsigned slow_issue[haxi_id_t];
@@ -366,7 +399,7 @@ module tb_sgl_walk;
       index += count;
     end
 
-    addr = region(walk.ns) + 64 * longint'($urandom_range(0, 1023)) +
+    addr = region(walk.ns) + list_place() + 64 * longint'($urandom_range(0, 1023)) +
         8 * longint'($urandom_range(0, 7));
     foreach (counts[segment]) begin
       int unsigned descs;
@@ -410,6 +443,23 @@ module tb_sgl_walk;
     );
   endfunction
 
+  // With spread_lists every list gets a region of its own, so lists of walks
+  // that are prefetched while another walk runs never overlap
+  function automatic longint unsigned list_place();
+    if (!spread_lists) return 0;
+    list_offset += 64'h100_0000;
+    return list_offset;
+  endfunction
+
+  // Window and tag of the next walk of a namespace, as the splitter gives
+  // them from the command's queue slot
+  function automatic void assign_slot(Walk walk);
+    walk.start.frame = sgl_frame_t'(walk_seq[walk.ns]);
+    walk.start.tag   = slot_t'(next_tag);
+    walk_seq[walk.ns]++;
+    next_tag++;
+  endfunction
+
   function automatic Walk new_walk(int unsigned ns, longint unsigned max_chunks);
     Walk walk;
     longint unsigned chunks;
@@ -418,6 +468,7 @@ module tb_sgl_walk;
     walk.kind = -1;
     walk.start = '0;
     walk.start.ns = ns_t'(ns);
+    if (prefetch_on) assign_slot(walk);
     walk.start.first_len = 13'(512 * $urandom_range(1, 8));
     chunks = longint'($urandom_range(1, int'(max_chunks)));
     walk.start.xfer_bytes =
@@ -592,6 +643,39 @@ module tb_sgl_walk;
     return walk;
   endfunction
 
+  // SGL1 a Last Segment whose descriptors all lie in one beat. With a parity
+  // of 0 or 1, bit 6 of the list address is set to it.
+  function automatic Walk one_beat_walk(int unsigned ns, int parity = -1);
+    Walk walk;
+    longint unsigned base;
+    longint unsigned left;
+    int unsigned place;
+    int unsigned count;
+    walk = new_walk(ns, 8);
+    walk.one_beat = 1;
+    place = $urandom_range(0, 3);
+    count = $urandom_range(1, 4 - place);
+    base = region(ns) + list_place() + 64 * longint'($urandom_range(0, 1023)) +
+        16 * longint'(place);
+    if (parity >= 0) base[6] = 1'(parity);
+    left = longint'(walk.start.xfer_bytes);
+    for (int k = 0; k < int'(count); k++) begin
+      longint unsigned length;
+      longint unsigned addr;
+      if (k + 1 == int'(count)) length = left + 4 * longint'($urandom_range(0, 16));
+      else length = 4 * longint'($urandom_range(1, int'(left / 8) + 1));
+      if (length >= left && k + 1 < int'(count)) length = 4;
+      left = (length >= left) ? 0 : left - length;
+      addr = {$urandom, $urandom};
+      addr[1:0] = 2'b00;
+      put_desc(walk, base + 16 * longint'(k), make_desc(SglDataBlock, addr, length));
+    end
+    walk.seg_base.push_back(base);
+    walk.seg_bytes.push_back(16 * longint'(count));
+    walk.start.sgl1 = make_desc(SglLastSegment, base, 16 * longint'(count));
+    return walk;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Host memory model: random latency, completion in any order across IDs
   // ---------------------------------------------------------------------------
@@ -603,9 +687,25 @@ module tb_sgl_walk;
     return 0;
   endfunction
 
+  // Walk whose list holds a list read: the running walk or a queued or
+  // abandoned one whose list is in host memory
+  function automatic Walk find_owner(int unsigned ns, longint unsigned addr);
+    if (ns >= Ns) return null;
+    if (current[ns] != null && in_segment(current[ns], addr)) return current[ns];
+    if (driving != null && driving.ns == ns && driving.launched && in_segment(driving, addr))
+      return driving;
+    foreach (pending[ns][i])
+    if (pending[ns][i].launched && in_segment(pending[ns][i], addr)) return pending[ns][i];
+    foreach (abandoned[i])
+    if (abandoned[i].ns == ns && in_segment(abandoned[i], addr)) return abandoned[i];
+    return null;
+  endfunction
+
   // Reads of a slow namespace, and in early_mode every beat but the first of
-  // the walk's first segment, take slow_latency cycles
-  function automatic int unsigned read_latency(int unsigned ns, longint unsigned addr);
+  // the walk's first segment, take slow_latency cycles. A walk may have a
+  // latency of its own.
+  function automatic int unsigned read_latency(int unsigned ns, longint unsigned addr, Walk owner);
+    if (owner != null && owner.latency != 0) return owner.latency;
     if (int'(ns) == slow_ns || (ns < Ns && slow_set[ns])) return slow_latency;
     if (early_mode && ns < Ns && current[ns] != null && current[ns].seg_base.size() != 0 &&
         (addr >> 6) != (current[ns].seg_base[0] >> 6))
@@ -619,15 +719,35 @@ module tb_sgl_walk;
       r_valid  <= 1'b0;
       r        <= '0;
       host_reads.delete();
+      read_owner.delete();
       for (int ns = 0; ns < int'(Ns); ns++) outstanding[ns] = 0;
     end else begin
       // End entries only after every read of the walk returned
       if (u_dut.push_valid && u_dut.push_entry.walk_end) begin
         int unsigned ns;
-        ns = int'(u_dut.step_ns);
-        if (outstanding[ns] != 0 || (ar_valid && region_ns(ar.addr) == ns)) begin
+        Walk walk;
+        ns   = int'(u_dut.step_ns);
+        walk = current[ns];
+        if (walk != null && (walk.reads_out != 0 || (ar_valid && find_owner(
+                ns, ar.addr
+            ) == walk))) begin
           $error("%0d: end entry of namespace %0d pushed with %0d list reads out", cycle, ns,
-                 outstanding[ns]);
+                 walk.reads_out);
+          errors++;
+        end
+      end
+
+      // List reads of the running walk itself, as opposed to prefetches
+      if (u_dut.u_fetch.walk_load) begin
+        Walk walk;
+        walk = current[int'(u_dut.u_fetch.fetch_ns)];
+        if (walk != null) walk.reads_during++;
+      end
+
+      // A read of a walk that left its queue keeps the walker busy
+      foreach (abandoned[i]) begin
+        if (abandoned[i].reads_out != 0 && idle) begin
+          $error("%0d: idle high with a list read of an abandoned walk out", cycle);
           errors++;
         end
       end
@@ -637,6 +757,11 @@ module tb_sgl_walk;
         int unsigned ns;
         ns = region_ns(host_reads[0].addr);
         outstanding[ns]--;
+        if (read_owner[0] != null) begin
+          read_owner[0].reads_out--;
+          read_owner[0].last_return = cycle;
+        end
+        read_owner.delete(0);
         if (int'(ns) == slow_ns) begin
           slow_issued.push_back(slow_issue[host_reads[0].id]);
           slow_returned.push_back(cycle);
@@ -649,11 +774,18 @@ module tb_sgl_walk;
       if (ar_valid && ar_ready) begin
         host_read_t  read;
         int unsigned ns;
+        Walk         owner;
         ns = region_ns(ar.addr);
+        owner = find_owner(ns, ar.addr);
         read.id = ar.id;
         read.addr = ar.addr;
         read.ns = ns;
-        read.due = cycle + longint'(read_latency(ns, ar.addr));
+        read.due = cycle + longint'(read_latency(ns, ar.addr, owner));
+        if (ns < Ns && outstanding[ns] == 1 && host_reads.size() > int'(SglWalkIds) - 4) begin
+          $error("second list read of namespace %0d with only %0d IDs free", ns,
+                 int'(SglWalkIds) - host_reads.size());
+          errors++;
+        end
         if (ar.id < SglWalkFirstId || ar.id >= SglWalkFirstId + 8'(SglWalkIds)) begin
           $error("list read on ID %0d", ar.id);
           errors++;
@@ -668,12 +800,12 @@ module tb_sgl_walk;
           $error("list read of %0d beats at %h", ar.len + 1, ar.addr);
           errors++;
         end
-        if (ns >= Ns || current[ns] == null) begin
-          $error("list read at %h outside any walk", ar.addr);
+        if (owner == null) begin
+          $error("list read at %h outside the segments of every walk of namespace %0d", ar.addr,
+                 ns);
           errors++;
-        end else if (!in_segment(current[ns], ar.addr)) begin
-          $error("list read at %h outside the segments of namespace %0d", ar.addr, ns);
-          errors++;
+        end else begin
+          owner.reads_out++;
         end
         outstanding[ns]++;
         if (outstanding[ns] > 2) begin
@@ -683,6 +815,7 @@ module tb_sgl_walk;
         if (int'(ns) == slow_ns) slow_issue[ar.id] = cycle;
         if (ns < Ns && slow_set[ns]) slow_reads++;
         host_reads.push_back(read);
+        read_owner.push_back(owner);
         reads_total++;
       end
 
@@ -700,6 +833,12 @@ module tb_sgl_walk;
           read = host_reads[pick];
           host_reads.delete(pick);
           host_reads.push_front(read);
+          begin
+            Walk owner;
+            owner = read_owner[pick];
+            read_owner.delete(pick);
+            read_owner.push_front(owner);
+          end
           beat = '0;
           beat.id = read.id;
           beat.last = 1'b1;
@@ -719,6 +858,7 @@ module tb_sgl_walk;
 
   // Writes the walk's list into host memory and works out what it must give
   function automatic void launch(Walk walk);
+    walk.launched = 1;
     foreach (walk.image[addr]) mem[addr] = walk.image[addr];
     error_beats[walk.ns].delete();
     foreach (walk.error_beat[beat]) error_beats[walk.ns][beat] = 1;
@@ -741,10 +881,11 @@ module tb_sgl_walk;
         int candidates[$];
         candidates.delete();
         for (int ns = 0; ns < int'(Ns); ns++)
-        if (pending[ns].size() != 0 && current[ns] == null) candidates.push_back(ns);
+        if (pending[ns].size() != 0 && current[ns] == null && !hold_start[ns])
+          candidates.push_back(ns);
         if (candidates.size() != 0 && $urandom_range(0, 2) != 0) begin
           driving = pending[candidates[$urandom_range(0, candidates.size()-1)]].pop_front();
-          launch(driving);
+          if (!driving.launched) launch(driving);
           start_valid <= 1'b1;
           start <= driving.start;
         end
@@ -809,6 +950,60 @@ module tb_sgl_walk;
           reading = 1;
           entry_rd_en <= 1'b1;
           entry_rd_ns <= ns_t'(reading_ns);
+        end
+      end
+    end
+  end
+
+  // Prefetch offers for walks at queue positions 1 to 3, one at a time as the
+  // splitter makes them, each dropped if the walker does not take it
+  function automatic bit list_sgl1(sgl_desc_t desc);
+    return desc.subtype == SglSubAddress && desc.sgl_type inside {SglSegment, SglLastSegment} &&
+        desc.addr[2:0] == 3'd0 && desc.length != 0 && desc.length[3:0] == 4'd0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prefetch_valid <= 1'b0;
+      offered = null;
+    end else begin
+      if (prefetch_valid && prefetch_ready) begin
+        offered.prefetched = 1;
+        prefetch_taken++;
+        if (!prefetch_ok[prefetch.ns]) begin
+          $error("prefetch taken for namespace %0d without prefetch_ok", prefetch.ns);
+          errors++;
+        end
+      end
+      prefetch_valid <= 1'b0;
+      if (prefetch_on && !prefetch_valid && $urandom_range(0, 1) == 0) begin
+        Walk candidates[$];
+        candidates.delete();
+        for (int ns = 0; ns < int'(Ns); ns++) begin
+          int first;
+          first = (current[ns] != null || (driving != null && driving.ns == ns)) ? 0 : 1;
+          for (
+              int position = first;
+              position < first + 3 && position < pending[ns].size();
+              position++
+          ) begin
+            if (!pending[ns][position].prefetched && list_sgl1(
+                    pending[ns][position].start.sgl1
+                )) begin
+              candidates.push_back(pending[ns][position]);
+              break;
+            end
+          end
+        end
+        if (candidates.size() != 0) begin
+          offered = candidates[$urandom_range(0, candidates.size()-1)];
+          if (!offered.launched) launch(offered);
+          prefetch_valid <= 1'b1;
+          prefetch.ns <= ns_t'(offered.ns);
+          prefetch.frame <= offered.start.frame;
+          prefetch.tag <= offered.start.tag;
+          prefetch.addr <= {offered.start.sgl1.addr[63:6], 6'd0};
+          prefetch_offers++;
         end
       end
     end
@@ -989,12 +1184,16 @@ module tb_sgl_walk;
   // Four namespaces whose list reads are held for thousands of cycles start
   // first and ask for two reads each. Walks of the other namespaces must still
   // get read IDs and end before the first held read returns.
-  task automatic test_slow_four();
+  task automatic test_slow_four(bit with_prefetch);
     longint unsigned others_end;
     longint unsigned begin_cycle;
     int others;
     slow_latency = 20000;
     begin_cycle  = cycle;
+    if (with_prefetch) begin
+      spread_lists = 1;
+      prefetch_on  = 1;
+    end
     for (int ns = 0; ns < 4; ns++) begin
       Walk walk;
       sgl_desc_t data[$];
@@ -1006,6 +1205,8 @@ module tb_sgl_walk;
       for (int d = 0; d < 12; d++) data.push_back(make_desc(SglDataBlock, 64'h6000, 4096));
       build_list(walk, data, 12, 1, 1, 0, addrs, pointer, segment_of);
       pending[ns].push_back(walk);
+      // Queued walks whose prefetches compete for the same IDs
+      if (with_prefetch) repeat (3) pending[ns].push_back(one_beat_walk(ns));
     end
     driver_on = 1;
     repeat (200) @(posedge clk);
@@ -1072,6 +1273,151 @@ module tb_sgl_walk;
     if (count_status(StsSglTypeInvalid) != 40 || waited != 40) begin
       $error("early faults: %0d of 40 ended with the type status, %0d waited", count_status(
              StsSglTypeInvalid), waited);
+      errors++;
+    end
+  endtask
+
+  // Walks of several namespaces with the commands behind each walk offered for
+  // prefetch. A walk whose prefetch was taken and whose list lies in one beat
+  // must read nothing while it runs.
+  task automatic test_prefetch();
+    int prefetched_walks;
+    int one_beat_walks;
+    int clean;
+    latency_min  = 20;
+    latency_max  = 120;
+    spread_lists = 1;
+    prefetch_on  = 1;
+    for (int k = 0; k < 400; k++) begin
+      int unsigned ns;
+      ns = $urandom_range(0, 5);
+      pending[ns].push_back(($urandom_range(0, 1) == 0) ? one_beat_walk(ns) : random_walk(ns));
+    end
+    run_walks();
+    prefetched_walks = 0;
+    one_beat_walks = 0;
+    clean = 0;
+    foreach (finished[i]) begin
+      if (!finished[i].prefetched) continue;
+      prefetched_walks++;
+      if (!finished[i].one_beat) continue;
+      one_beat_walks++;
+      if (finished[i].reads_during == 0) begin
+        clean++;
+      end else begin
+        $error("prefetched one-beat walk of namespace %0d read %0d beats while it ran",
+               finished[i].ns, finished[i].reads_during);
+        errors++;
+      end
+    end
+    $display(
+        "prefetch: %0d offers, %0d taken, %0d of %0d walks prefetched, %0d one-beat walks read nothing",
+        prefetch_offers, prefetch_taken, prefetched_walks, finished.size(), clean);
+    if (prefetched_walks < 100 || one_beat_walks < 50) begin
+      $error("too few walks prefetched: %0d, %0d of them in one beat", prefetched_walks,
+             one_beat_walks);
+      errors++;
+    end
+  endtask
+
+  // Starts a long walk on a namespace and holds further starts there, so that
+  // the walks queued behind it get their prefetch first
+  task automatic hold_behind(int unsigned ns);
+    Walk head_walk;
+    head_walk = one_beat_walk(ns);
+    head_walk.latency = 200;
+    pending[ns].push_back(head_walk);
+    while (current[ns] != head_walk) @(posedge clk);
+    hold_start[ns] = 1;
+  endtask
+
+  task automatic wait_prefetched(Walk walk, bit still_out);
+    int budget;
+    budget = 4000;
+    while (!(walk.prefetched && (still_out ? walk.reads_out != 0 :
+                                 walk.reads_out == 0 && walk.last_return != 0)) && budget != 0) begin
+      @(posedge clk);
+      budget--;
+    end
+    if (budget == 0) begin
+      $error("prefetch of namespace %0d not taken or not in the expected state", walk.ns);
+      errors++;
+    end
+  endtask
+
+  // Commands that end with their prefetch out. A walk that leaves its queue
+  // before it starts (its window then goes to another walk with another tag)
+  // must have its beat dropped, whether it arrived or is still out, and keep
+  // the walker busy until it returned. A walk that fails on its first
+  // descriptor while its prefetched beat is out must end after the beat.
+  task automatic test_prefetch_end();
+    int out_at_switch;
+    int waited;
+    int own_walks;
+    latency_min = 5;
+    latency_max = 30;
+    spread_lists = 1;
+    prefetch_on = 1;
+    driver_on = 1;
+    out_at_switch = 0;
+    waited = 0;
+    own_walks = 0;
+    for (int round = 0; round < 36; round++) begin
+      int unsigned ns;
+      Walk early;
+      ns = round % 6;
+      hold_behind(ns);
+      early = one_beat_walk(ns);
+      if (round % 3 == 2) begin
+        // The walk's own first descriptor is invalid, its beat held
+        sgl_desc_t desc;
+        desc = read_image(early, early.seg_base[0]);
+        desc.sgl_type = 4'h7;
+        put_desc(early, early.seg_base[0], desc);
+        early.kind = ErrType;
+        early.latency = 700;
+        pending[ns].push_back(early);
+        wait_prefetched(early, 1);
+        own_walks++;
+        hold_start[ns] = 0;
+      end else begin
+        Walk other;
+        early.latency = (round % 3 == 0) ? 1500 : 3;
+        pending[ns].push_back(early);
+        wait_prefetched(early, round % 3 == 0);
+        if (early.reads_out != 0) out_at_switch++;
+        // The walk leaves its queue, and the next one takes its window with
+        // its first beat in the same window half
+        pending[ns].delete(0);
+        abandoned.push_back(early);
+        walk_seq[ns]--;
+        other = one_beat_walk(ns, int'(early.start.sgl1.addr[6]));
+        other.start.frame = early.start.frame;
+        pending[ns].push_front(other);
+        hold_start[ns] = 0;
+      end
+    end
+    run_walks();
+    foreach (abandoned[i]) while (abandoned[i].reads_out != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (!idle) begin
+      $error("idle low after the dropped beats returned");
+      errors++;
+    end
+    foreach (finished[i]) begin
+      if (finished[i].kind == ErrType && finished[i].one_beat) begin
+        if (finished[i].end_cycle > finished[i].last_return && finished[i].last_return != 0)
+          waited++;
+      end
+    end
+    $display(
+        "prefetch_end: %0d walks left their queue with the beat out, %0d of %0d failing walks ended after their prefetched beat",
+        out_at_switch, waited, own_walks);
+    if (out_at_switch < 10 || waited != own_walks || own_walks == 0 || count_status(
+            StsSglTypeInvalid
+        ) != own_walks) begin
+      $error("prefetch_end: %0d dropped while out, %0d of %0d waited, %0d type errors",
+             out_at_switch, waited, own_walks, count_status(StsSglTypeInvalid));
       errors++;
     end
   endtask
@@ -1227,7 +1573,24 @@ module tb_sgl_walk;
     if (trace && r_valid) $display("%0d R id %0d resp %0d", cycle, r.id, r.resp);
     if (trace && start_valid && start_ready)
       $display(
-          "%0d start ns %0d xfer %0d first %0d", cycle, start.ns, start.xfer_bytes, start.first_len
+          "%0d start ns %0d window %0d tag %0d sgl1 %h xfer %0d first %0d",
+          cycle,
+          start.ns,
+          start.frame,
+          start.tag,
+          start.sgl1,
+          start.xfer_bytes,
+          start.first_len
+      );
+    if (trace && prefetch_valid)
+      $display(
+          "%0d prefetch ns %0d window %0d tag %0d addr %h taken %0d",
+          cycle,
+          prefetch.ns,
+          prefetch.frame,
+          prefetch.tag,
+          prefetch.addr,
+          prefetch_ready
       );
   end
 
@@ -1250,13 +1613,23 @@ module tb_sgl_walk;
     driving = null;
     early_mode = 0;
     start_valid = 1'b0;
+    prefetch_valid = 1'b0;
+    prefetch = '0;
     start = '0;
     default_host();
     slow_first_return = 0;
     slow_reads = 0;
+    prefetch_on = 0;
+    spread_lists = 0;
+    list_offset = 0;
+    next_tag = 0;
+    prefetch_offers = 0;
+    prefetch_taken = 0;
     for (int ns = 0; ns < int'(Ns); ns++) begin
-      current[ns]  = null;
-      slow_set[ns] = 0;
+      current[ns]    = null;
+      slow_set[ns]   = 0;
+      hold_start[ns] = 0;
+      walk_seq[ns]   = 0;
     end
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1270,7 +1643,10 @@ module tb_sgl_walk;
       "many_ns": test_many_ns(0);
       "slow_ns": test_many_ns(1);
       "early_end": test_early_end();
-      "slow_four": test_slow_four();
+      "slow_four": test_slow_four(0);
+      "prefetch": test_prefetch();
+      "prefetch_end": test_prefetch_end();
+      "prefetch_ids": test_slow_four(1);
       "reset": test_reset();
       "throughput": test_throughput();
       default: $fatal(1, "unknown test %s", test_name);
