@@ -200,6 +200,7 @@ module cbg_prp_split_task
     logic                             walk_launch;
     logic                             launch_reading;
     logic            [   Entries-1:0] prefetched;
+    logic            [   Entries-1:0] first_taken;
     logic            [ Cfg.NumNs-1:0] prefetch_need;
     logic            [ SlotWidth-1:0] prefetch_slot       [Cfg.NumNs];
     logic                             prefetch_pick_valid;
@@ -208,6 +209,9 @@ module cbg_prp_split_task
     logic                             prefetch_reading;
     logic            [EntryWidth-1:0] prefetch_entry;
     logic                             prefetch_list;
+    logic                             prefetch_reaches;
+    logic                             offer_second;
+    logic                             follow_second;
     logic                             entry_reading;
     logic                             needs_cursor;
     logic                             first_task;
@@ -296,7 +300,7 @@ module cbg_prp_split_task
     assign launch_entry = walk_launch ? {launch_ns, head[launch_ns]} :
         {prefetch_pick_ns, prefetch_slot[prefetch_pick_ns]};
 
-    // SGL1 points to a list the walker can read
+    // SGL1 points to a list the walker can read, maybe reaching into a second beat
     always_comb begin
       // The reserved bytes of SGL1 are not looked at
       /* verilator lint_off UNUSEDSIGNAL */
@@ -306,11 +310,15 @@ module cbg_prp_split_task
       prefetch_list = sgl1.subtype == SglSubAddress &&
           (sgl1.sgl_type == SglSegment || sgl1.sgl_type == SglLastSegment) &&
           sgl1.addr[2:0] == '0 && sgl1.length[3:0] == '0 && sgl1.length != '0;
+      prefetch_reaches = 33'(sgl1.addr[5:0]) + 33'(sgl1.length) > 33'd64;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         prefetched       <= '0;
+        first_taken      <= '0;
+        offer_second     <= 1'b0;
+        follow_second    <= 1'b0;
         prefetch_reading <= 1'b0;
         prefetch_entry   <= '0;
         prefetch_valid   <= 1'b0;
@@ -320,20 +328,39 @@ module cbg_prp_split_task
         prefetch_valid   <= 1'b0;
         if (prefetch_launch) prefetch_entry <= launch_entry;
 
-        // An offer the walker does not take is made again later
+        // Offers the walker does not take are made again later. Where the
+        // first segment reaches into the next beat, that beat is offered
+        // right after the first one was taken.
         if (prefetch_reading) begin
           if (prefetch_list) begin
             prefetch_valid <= 1'b1;
-            prefetch.ns    <= queue_rd_data.ns;
+            offer_second <= first_taken[prefetch_entry];
+            follow_second <= !first_taken[prefetch_entry] && prefetch_reaches;
+            prefetch.ns <= queue_rd_data.ns;
             prefetch.frame <= sgl_frame_t'(prefetch_entry[SlotWidth-1:0]);
-            prefetch.tag   <= queue_rd_data.slot;
-            prefetch.addr  <= {queue_rd_data.prp1[HostAddrW-1:6], 6'd0};
+            prefetch.tag <= queue_rd_data.slot;
+            prefetch.addr <= {
+              queue_rd_data.prp1[HostAddrW-1:6] + (HostAddrW - 6)'(first_taken[prefetch_entry]),
+              6'd0
+            };
           end else begin
             prefetched[prefetch_entry] <= 1'b1;
           end
         end
-        if (prefetch_valid && prefetch_ready) prefetched[prefetch_entry] <= 1'b1;
-        if (pop) prefetched[{active_ns, head[active_ns]}] <= 1'b0;
+        if (prefetch_valid && prefetch_ready) begin
+          if (offer_second || !follow_second) prefetched[prefetch_entry] <= 1'b1;
+          if (!offer_second) first_taken[prefetch_entry] <= 1'b1;
+          if (follow_second) begin
+            prefetch_valid <= 1'b1;
+            offer_second   <= 1'b1;
+            follow_second  <= 1'b0;
+            prefetch.addr  <= {prefetch.addr[HostAddrW-1:6] + 1'b1, 6'd0};
+          end
+        end
+        if (pop) begin
+          prefetched[{active_ns, head[active_ns]}]  <= 1'b0;
+          first_taken[{active_ns, head[active_ns]}] <= 1'b0;
+        end
       end
     end
 
@@ -409,7 +436,10 @@ module cbg_prp_split_task
     else $error("walk start and prefetch read the queue together");
     assert property (@(posedge clk) disable iff (!rst_n)
         prefetch_valid |-> entry_walk[prefetch_entry] && !prefetched[prefetch_entry])
-    else $error("prefetch offered for a command without a walk or offered before");
+    else $error("prefetch offered for a command without a walk or after its last beat");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prefetch_valid && !offer_second |-> !first_taken[prefetch_entry])
+    else $error("first beat of a command offered after it was taken");
     assert property (@(posedge clk) disable iff (!rst_n) entry_pop |-> entry_loaded)
     else $error("cursor taken before it was read");
     assert property (@(posedge clk) disable iff (!rst_n)

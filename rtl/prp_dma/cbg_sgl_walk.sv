@@ -657,9 +657,6 @@ module cbg_sgl_walk
   else $error("walk ended with a list read in flight");
   assert property (@(posedge clk) disable iff (!rst_n) !(step_release && start_take && start_ns == step_ns))
   else $error("start and end of one walk in the same cycle");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      follow && in_sgl1[step_ns] |-> slot_state[step_ns][!desc.addr[6]] != SglBeatFull)
-  else $error("window holds a beat that SGL1 does not point to");
 `endif
 
 endmodule

@@ -1,7 +1,7 @@
 // List reads of the SGL walker. Each namespace has four two-beat windows, and
 // the running walk reads the beats of its own window as its position reaches
-// them. Prefetch offers from the splitter read the first beat of a queued
-// command into that command's window, so its walk finds the beat in place.
+// them. Prefetch offers from the splitter read the first beats of a queued
+// command's list into that command's window, so its walk finds them in place.
 // All reads share the walker's IDs, and a namespace holds at most two of them.
 module cbg_sgl_walk_fetch
   import cbg_pkg::*;
@@ -69,65 +69,68 @@ module cbg_sgl_walk_fetch
   typedef logic [QwordW:0] qword_sum_t;
   typedef logic [SegLeftW-1:0] seg_left_t;
   typedef logic [NsReadsW-1:0] ns_reads_t;
+  typedef sgl_beat_e [1:0] beat_pair_t;
 
-  // Prefetched beat of a window that no walk uses yet
+  // Prefetched beats of a window that no walk uses yet, by address bit 6
   typedef struct packed {
-    sgl_beat_e state;
-    slot_t     tag;
-    logic      slot;
-    id_index_t id;
-  } prefetch_beat_t;
+    slot_t           tag;
+    beat_pair_t      state;
+    id_index_t [1:0] id;
+  } prefetch_window_t;
 
   // Read IDs
-  logic           [      Ids-1:0] id_busy;
-  logic           [      Ids-1:0] id_drop;
-  logic           [      Ids-1:0] id_slot;
-  ns_index_t                      id_ns            [      Ids];
-  sgl_frame_t                     id_frame         [      Ids];
-  logic           [ IdCountW-1:0] free_ids;
-  logic           [ IdCountW-1:0] free_next_ids;
-  logic                           spare_ids;
-  ns_reads_t                      ns_reads         [Cfg.NumNs];
-  logic           [Cfg.NumNs-1:0] may_read;
-  logic                           id_free;
-  id_index_t                      free_id;
+  logic             [      Ids-1:0] id_busy;
+  logic             [      Ids-1:0] id_drop;
+  logic             [      Ids-1:0] id_slot;
+  ns_index_t                        id_ns            [      Ids];
+  sgl_frame_t                       id_frame         [      Ids];
+  logic             [ IdCountW-1:0] free_ids;
+  logic             [ IdCountW-1:0] free_next_ids;
+  logic                             spare_ids;
+  ns_reads_t                        ns_reads         [Cfg.NumNs];
+  logic             [Cfg.NumNs-1:0] may_read;
+  logic                             id_free;
+  id_index_t                        free_id;
 
   // Windows
-  prefetch_beat_t                 held             [Cfg.NumNs] [SglWalkFrames];
+  prefetch_window_t                 held             [Cfg.NumNs] [SglWalkFrames];
 
   // Walk reads
-  logic           [Cfg.NumNs-1:0] need_first;
-  logic           [Cfg.NumNs-1:0] need_second;
-  logic           [Cfg.NumNs-1:0] fetch_request;
-  logic                           fetch_valid;
+  logic             [Cfg.NumNs-1:0] need_first;
+  logic             [Cfg.NumNs-1:0] need_second;
+  logic             [Cfg.NumNs-1:0] fetch_request;
+  logic                             fetch_valid;
   // One-hot grant is not needed beside its index
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [Cfg.NumNs-1:0] fetch_gnt;
+  logic             [Cfg.NumNs-1:0] fetch_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
-  ns_index_t                      fetch_ns;
-  logic                           fetch_second;
-  logic                           fetch_slot;
-  host_addr_t                     fetch_addr;
-  logic                           ar_free;
-  logic                           walk_load;
+  ns_index_t                        fetch_ns;
+  logic                             fetch_second;
+  logic                             fetch_slot;
+  host_addr_t                       fetch_addr;
+  logic                             ar_free;
+  logic                             walk_load;
 
   // Prefetches
-  ns_index_t                      offer_ns;
-  logic                           offer_frame_busy;
-  logic                           prefetch_load;
+  ns_index_t                        offer_ns;
+  logic                             offer_half;
+  slot_t                            offer_tag;
+  beat_pair_t                       offer_state;
+  logic                             offer_frame_busy;
+  logic                             prefetch_load;
 
   // Returned beats and walk starts
-  logic                           r_take;
-  id_index_t                      r_index;
-  ns_index_t                      r_ns;
-  sgl_frame_t                     r_frame;
-  logic                           r_slot;
-  logic                           r_drop;
-  sgl_beat_e                      r_state;
-  logic                           r_to_window;
-  prefetch_beat_t                 start_held;
-  sgl_beat_e                      start_state;
-  logic                           start_hit;
+  logic                             r_take;
+  id_index_t                        r_index;
+  ns_index_t                        r_ns;
+  sgl_frame_t                       r_frame;
+  logic                             r_slot;
+  logic                             r_drop;
+  sgl_beat_e                        r_state;
+  logic                             r_to_window;
+  prefetch_window_t                 start_held;
+  sgl_beat_e                        start_state      [        2];
+  logic                             start_hit;
 
   assign r_take = open && r_valid;
 
@@ -187,11 +190,16 @@ module cbg_sgl_walk_fetch
   assign walk_load = fetch_valid && id_free && ar_free;
 
   // Prefetch offer, taken only in a cycle no walk read is loaded and only
-  // into a window that no walk uses and whose beat waits for no read
+  // into a window that no walk uses. The window may hold reads in flight only
+  // for the same command, and not for the offered half.
   assign offer_ns = ns_index_t'(prefetch.ns);
+  assign offer_half = prefetch.addr[6];
+  assign offer_tag = held[offer_ns][prefetch.frame].tag;
+  assign offer_state = held[offer_ns][prefetch.frame].state;
   assign offer_frame_busy = (active[offer_ns] && walk_frame[offer_ns] == prefetch.frame) ||
       (start_take && start_ns == offer_ns && start_frame == prefetch.frame) ||
-      held[offer_ns][prefetch.frame].state == SglBeatWait;
+      offer_state[offer_half] == SglBeatWait ||
+      (offer_tag != prefetch.tag && offer_state[!offer_half] == SglBeatWait);
   assign prefetch_ready = open && !fetch_valid && id_free && ar_free && may_read[offer_ns] &&
       !offer_frame_busy;
   assign prefetch_load = prefetch_valid && prefetch_ready;
@@ -226,13 +234,16 @@ module cbg_sgl_walk_fetch
   assign beat_frame = r_frame;
   assign beat_slot = r_slot;
 
-  // A starting walk takes over the beat prefetched for its own command, with
+  // A starting walk takes over the beats prefetched for its own command, with
   // the result of a read that returns in the same cycle
   always_comb begin
-    start_held  = held[start_ns][start_frame];
-    start_state = start_held.state;
-    if (r_take && !r_to_window && r_ns == start_ns && r_frame == start_frame) start_state = r_state;
-    start_hit = start_held.state != SglBeatEmpty && start_held.tag == start_tag;
+    start_held = held[start_ns][start_frame];
+    for (int half = 0; half < 2; half++) begin
+      start_state[half] = start_held.state[half];
+      if (r_take && !r_to_window && r_ns == start_ns && r_frame == start_frame && r_slot == 1'(half))
+        start_state[half] = r_state;
+    end
+    start_hit = start_held.tag == start_tag;
   end
 
   assign free_next_ids = free_ids - IdCountW'(walk_load || prefetch_load) + IdCountW'(r_take);
@@ -255,8 +266,10 @@ module cbg_sgl_walk_fetch
         id_busy[r_index] <= 1'b0;
         id_drop[r_index] <= 1'b0;
       end
-      if (start_take && !start_hit && start_held.state == SglBeatWait && !(r_take && r_index == start_held.id))
-        id_drop[start_held.id] <= 1'b1;
+      for (int half = 0; half < 2; half++) begin
+        if (start_take && !start_hit && start_state[half] == SglBeatWait)
+          id_drop[start_held.id[half]] <= 1'b1;
+      end
       if (walk_load) begin
         id_busy[free_id]  <= 1'b1;
         id_ns[free_id]    <= fetch_ns;
@@ -267,7 +280,7 @@ module cbg_sgl_walk_fetch
         id_busy[free_id]  <= 1'b1;
         id_ns[free_id]    <= offer_ns;
         id_frame[free_id] <= prefetch.frame;
-        id_slot[free_id]  <= prefetch.addr[6];
+        id_slot[free_id]  <= offer_half;
       end
     end
   end
@@ -308,12 +321,11 @@ module cbg_sgl_walk_fetch
       if (r_take && r_to_window) window[r_ns][r_slot] <= r_drop ? SglBeatEmpty : r_state;
       if (start_take) begin
         walk_frame[start_ns] <= start_frame;
-        if (start_hit) begin
-          window[start_ns][start_held.slot] <= start_state;
-        end else if (start_state == SglBeatWait) begin
-          // Another command's read is still out: keep the slot busy until
-          // its beat has been dropped
-          window[start_ns][start_held.slot] <= SglBeatWait;
+        // Another command's read still out keeps its slot busy until the
+        // beat has been dropped
+        for (int half = 0; half < 2; half++) begin
+          if (start_hit || start_state[half] == SglBeatWait)
+            window[start_ns][half] <= start_state[half];
         end
       end
     end
@@ -326,14 +338,16 @@ module cbg_sgl_walk_fetch
         for (int frame = 0; frame < int'(SglWalkFrames); frame++) held[ns][frame] <= '0;
       end
     end else begin
-      if (r_take && !r_to_window) held[r_ns][r_frame].state <= r_state;
+      if (r_take && !r_to_window) held[r_ns][r_frame].state[r_slot] <= r_state;
+
+      // A beat of another command left in the window is dropped
       if (prefetch_load) begin
-        held[offer_ns][prefetch.frame].state <= SglBeatWait;
-        held[offer_ns][prefetch.frame].tag   <= prefetch.tag;
-        held[offer_ns][prefetch.frame].slot  <= prefetch.addr[6];
-        held[offer_ns][prefetch.frame].id    <= free_id;
+        if (offer_tag != prefetch.tag) held[offer_ns][prefetch.frame].state <= beat_pair_t'(0);
+        held[offer_ns][prefetch.frame].state[offer_half] <= SglBeatWait;
+        held[offer_ns][prefetch.frame].tag               <= prefetch.tag;
+        held[offer_ns][prefetch.frame].id[offer_half]    <= free_id;
       end
-      if (start_take) held[start_ns][start_frame].state <= SglBeatEmpty;
+      if (start_take) held[start_ns][start_frame].state <= beat_pair_t'(0);
     end
   end
 
@@ -358,7 +372,7 @@ module cbg_sgl_walk_fetch
       r_take && r_to_window |-> window[r_ns][r_slot] == SglBeatWait)
   else $error("list beat for a window slot that waits for none");
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_take && !r_to_window |-> held[r_ns][r_frame].state == SglBeatWait && !r_drop)
+      r_take && !r_to_window |-> held[r_ns][r_frame].state[r_slot] == SglBeatWait && !r_drop)
   else $error("list beat for a held beat that waits for none");
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_load |-> window[fetch_ns][fetch_slot] == SglBeatEmpty)
