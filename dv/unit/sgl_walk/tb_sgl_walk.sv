@@ -140,6 +140,7 @@ module tb_sgl_walk;
 
   // Prefetch offers
   bit prefetch_on;
+  bit second_offer;
   Walk offered;
   int unsigned prefetch_offers;
   int unsigned prefetch_taken;
@@ -967,6 +968,7 @@ module tb_sgl_walk;
       prefetch_valid <= 1'b0;
       offered = null;
     end else begin
+      second_offer = 0;
       if (prefetch_valid && prefetch_ready) begin
         offered.prefetched = 1;
         prefetch_taken++;
@@ -974,9 +976,16 @@ module tb_sgl_walk;
           $error("prefetch taken for namespace %0d without prefetch_ok", prefetch.ns);
           errors++;
         end
+        // The beat after the first, where the first segment reaches into it,
+        // is offered once right after
+        if (prefetch.addr[5:0] == 0 && prefetch.addr == {offered.start.sgl1.addr[63:6], 6'd0} &&
+            longint'(offered.start.sgl1.addr[5:0]) + longint'(offered.start.sgl1.length) > 64) begin
+          second_offer = 1;
+          prefetch.addr <= prefetch.addr + 64;
+        end
       end
-      prefetch_valid <= 1'b0;
-      if (prefetch_on && !prefetch_valid && $urandom_range(0, 1) == 0) begin
+      prefetch_valid <= second_offer;
+      if (prefetch_on && !prefetch_valid && !second_offer && $urandom_range(0, 1) == 0) begin
         Walk candidates[$];
         candidates.delete();
         for (int ns = 0; ns < int'(Ns); ns++) begin
