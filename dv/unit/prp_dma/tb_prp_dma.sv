@@ -3381,6 +3381,81 @@ module tb_prp_dma #(
     end
   endtask
 
+  // Multi-chunk SGL writes all on namespace 0, as many as eight submission
+  // queues of depth 8 hold, each 32 KiB with SGL1 a Last Segment of two Data
+  // Blocks. In the first pass tasks are released as soon as they are created,
+  // so nothing downstream holds the splitter and the task rate shows how fast
+  // the namespace's lists are walked. The splitter takes three cycles per SGL
+  // task and about nine more per command, so no walker gets past about 0.24
+  // tasks per cycle here. Walking one command per list round trip adds the
+  // round trip (41 cycles) and a few walker steps to every command, which
+  // gives at most 0.11. We ask for 0.2, which needs all but about seven
+  // cycles of each round trip hidden behind the commands ahead. The second
+  // pass moves the data and must reach the unique-write target of 21 bytes
+  // per cycle.
+  task automatic test_sgl_prefetch();
+    longint task_first;
+    longint task_last;
+    longint task_count;
+    real split_rate;
+    real read_rate;
+    require_sgl();
+    backpressure = 0;
+    check_data = 0;
+    host_min_latency = 40;
+    host_max_latency = 40;
+    for (int pass = 0; pass < 2; pass++) begin
+      do_dma = pass == 1;
+      for (int i = 0; i < 64; i++) begin
+        int slot;
+        int split;
+        sgl_items.delete();
+        split = 4 * urand(1, 8191);
+        push_block(split);
+        push_block(32768 - split);
+        one_segment();
+        add_sgl_items(KindWrite, 0, 1, 64 * i, 7, Sgl1List, 1, slot);
+      end
+      if (pass == 0) begin
+        task_count = 0;
+        task_first = -1;
+        task_last  = 0;
+        fork
+          forever begin
+            @(posedge clk);
+            if (task_new_valid && task_new_ready) begin
+              if (task_first < 0) task_first = cycle;
+              task_last = cycle;
+              task_count++;
+            end
+          end
+          wait_done(200000);
+        join_any
+        disable fork;
+        split_rate = real'(task_count) / real'(task_last - task_first + 1);
+        $display(
+            "SGL prefetch, split: %0d tasks in %0d cycles, %0.3f tasks per cycle (%0.1f bytes per cycle)",
+            task_count, task_last - task_first + 1, split_rate, 4096.0 * split_rate);
+        if (task_count != 64 * 8 || split_rate < 0.2) begin
+          $error("one namespace split %0d tasks at %0.3f per cycle, expected 512 at 0.2 or more",
+                 task_count, split_rate);
+          errors++;
+        end
+      end else begin
+        measure_stream(0, 400000);
+        read_rate = 64.0 * stream_lines / real'(stream_last - stream_first + 1);
+        $display("SGL prefetch, data: %0d lines in %0d cycles, %0.1f bytes per cycle",
+                 stream_lines, stream_last - stream_first + 1, read_rate);
+        if (stream_lines != 64 * 512 || read_rate < 21.0) begin
+          $error("%0d buffer lines written at %0.1f bytes per cycle, expected %0d at 21 or more",
+                 stream_lines, read_rate, 64 * 512);
+          errors++;
+        end
+      end
+    end
+    do_dma = 1;
+  endtask
+
   // Trace of the host channels with +trace
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
@@ -3438,6 +3513,7 @@ module tb_prp_dma #(
       "sgl_mixed": test_sgl_mixed();
       "sgl_dsm": test_sgl_dsm();
       "sgl_throughput": test_sgl_throughput();
+      "sgl_prefetch": test_sgl_prefetch();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
