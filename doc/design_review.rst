@@ -297,10 +297,11 @@ S10 are its findings.
        round trip, about 14 bytes per cycle against the 21 required.
      - medium
      - A command of one chunk needs no walk, because its cursor is SGL1. The
-       plan's prefetch of the first list beat of every queued command is not
-       built, so commands of several chunks are still walked one at a time
-       per namespace.
-     - Top level: ``perf_unique_writes_sgl``.
+       walker prefetches the first list beat of the commands at positions 1
+       to 3 of each namespace queue into windows of their own, so the walks
+       of one namespace run back to back.
+     - Unit: ``sgl_walk`` ``prefetch``, ``prefetch_ids``, ``prp_dma_sgl``
+       ``sgl_prefetch``. Top level: ``perf_unique_writes_sgl``.
    * - S7
      - A command fails on its first descriptor while a prefetched list read
        is still out. Its CQE is posted first, the host frees the list, and
@@ -309,8 +310,8 @@ S10 are its findings.
      - The walk's end entry and the resolver's error mark wait until every
        list read they issued has returned, and cmd_split waits for the end
        entry. List reads keep the idle flag low.
-     - Unit: ``sgl_walk`` ``early_end``, ``sgl_resolve`` ``error_drain``.
-       Top level: ``sgl_early_error``.
+     - Unit: ``sgl_walk`` ``early_end``, ``prefetch_end``, ``sgl_resolve``
+       ``error_drain``. Top level: ``sgl_early_error``.
    * - S8
      - The plan claimed under 1% of host read bandwidth for lists. With
        whole-beat reads at DMA time it is 2% to 3.5% and a round trip per

@@ -188,11 +188,11 @@ pushes an end entry, or in place of a cursor an end entry with the error that
 stopped the walk. The end entry waits until every list read of the walk has
 returned.
 
-The splitter reads the head entry of the namespace it is serving in one cycle
-and creates the task with it in the next, so an SGL command creates a task
-every second cycle. A namespace whose next entry is not there is parked with
-its progress, as for a lack of tags or buffers, and the splitter serves the
-other namespaces. cmd_split is offered after the end entry, with the number of
+The splitter reads the head entry of the namespace it is serving in one cycle,
+creates the task with it in the next and pops the entry, and it reads the next
+entry only after the pop, so an SGL command creates a task every third cycle.
+A namespace whose next entry is not there is parked with its progress, as for
+a lack of tags or buffers, and the splitter serves the other namespaces. cmd_split is offered after the end entry, with the number of
 tasks created and the entry's status.
 
 Each namespace has at most one walk at a time. List beats are read whole and
@@ -211,9 +211,11 @@ behind the head, and their walks then run back to back.
 Every namespace has four beat windows of two beats each, one per queue slot
 modulo 4 (queue slots 0 and 4 share window 0, and so on). A walk uses the
 window of its command's queue slot. A prefetch writes the first beat of a later
-command straight into that command's window, in the half given by bit 6 of
-SGL1's address, so the walk finds the beat in place when it starts and nothing
-is copied. The windows sit in the walker's eight lane RAMs, which are 256
+command's list straight into that command's window, in the half given by bit 6
+of SGL1's address, so the walk finds the beat in place when it starts and
+nothing is copied. When the segment that SGL1 points to reaches into the next
+beat (a 32-byte segment at offset 0x30, for example), that beat is offered
+right after the first and goes into the other half. The windows sit in the walker's eight lane RAMs, which are 256
 entries deep (32 namespaces, four windows, two beats).
 
 A command gets a prefetch when all of these hold:
@@ -225,7 +227,7 @@ A command gets a prefetch when all of these hold:
 
 The head is walked already, and a command at position 4 or later shares its
 window with a command ahead of it. So each namespace keeps at most three
-prefetched beats beside the window of its running walk. Commands whose SGL1 is
+prefetched windows beside the window of its running walk. Commands whose SGL1 is
 a Data Block need no list read, and an SGL1 of another shape is left to the
 walk, which fails it.
 
@@ -234,9 +236,13 @@ checks and walk starts leave free, choosing round robin among the namespaces,
 and offers the read to the walker two cycles later. The walker takes the offer
 only if it can load the read in that same cycle. Its read address register and
 an ID must be free, no walk read may be loaded in that cycle, the namespace's
-read rules below must allow it, and the window half must be empty. An offer
-that is not taken is dropped and made again later, so a namespace whose reads
-are held never blocks the prefetches of another.
+read rules below must allow it, and the window half must wait for no read. An
+offer that is not taken is dropped and made again later, so a namespace whose
+reads are held never blocks the prefetches of another. The splitter keeps two
+bits per queue entry (first beat taken, all beats taken), and it offers the
+commands of a namespace in queue order, so the nearest command gets its beats
+first. A beat that was not prefetched by the time its walk starts is read by
+the walk itself.
 
 Walk reads and prefetches share the eight IDs and one set of rules. A
 namespace has at most two list reads in flight, counting both kinds, and it
@@ -245,17 +251,18 @@ six namespaces with slow lists to hold every ID. A walk read is loaded before
 a prefetch.
 
 Prefetches are tagged with the command's slot number (``cmd.slot``), and so is
-the walk start. Each window keeps the tag of its prefetch. When the walk that
-starts in the window carries the same tag, it takes the beat over, whether the
-beat has arrived or is still in flight. The walk's end entry then waits for
-that read like for any read of the walk, so a command that fails on its first
-descriptor still ends only after its prefetched beat has returned, and its
-cmd_split and CQE come later. When the tags differ, the beat belongs to a
+the walk start. Each window keeps the tag of its prefetches. When the walk that
+starts in the window carries the same tag, it takes the beats over, whether
+they have arrived or are still in flight. The walk's end entry then waits for
+those reads like for any read of the walk, so a command that fails on its first
+descriptor still ends only after its prefetched beats have returned, and its
+cmd_split and CQE come later. When the tags differ, the beats belong to a
 command that is not walked in this window. A beat that has arrived is
 discarded, and a read still in flight is marked so that its beat is dropped
-when it arrives. Until then the window half counts as busy, so the new walk
+when it arrives. Until then its window half counts as busy, so the new walk
 reads that beat itself only afterwards and waits for the dropped read before
-its end entry. The splitter always walks a prefetched command in its own
+its end entry. A prefetch of another command into the window likewise
+discards what an earlier command left there. The splitter always walks a prefetched command in its own
 window, so the tag is a guard that keeps a stray beat out of another command's
 walk. List reads in flight, prefetches included, hold the idle flag low.
 
@@ -382,6 +389,10 @@ sgl_mixed       random PRP and SGL commands of several namespaces
 sgl_dsm         an SGL Dataset Management command, answered as this revision specifies
 sgl_throughput  48 SGL writes of 32 KiB, with SGL1 a Data Block and a Last Segment of
                 two Data Blocks
+sgl_prefetch    64 SGL writes of 32 KiB on namespace 0 with SGL1 a Last Segment of two
+                Data Blocks, once with every task released at once (split rate, at
+                least 0.2 tasks per cycle) and once with the data moved (at least 21
+                bytes per cycle)
 ==============  =======================================================================
 
 The testbench also checks that list reads use the walker's and the resolver's IDs and
@@ -389,6 +400,35 @@ stay inside the beats of their segments, and that no list read of a command is o
 its split or at its last DMA response. SGL writes moved 63.1 bytes per cycle with SGL1 a
 Data Block and 61.6 with a Last Segment of two Data Blocks (simulator).
 
+The split pass of ``sgl_prefetch`` shows the list prefetch at work. The splitter takes
+three cycles per SGL task and about nine more per command, which limits 32 KiB
+commands to about 0.24 tasks per cycle whatever the walker does. In Verilator the pass
+split 512 tasks at 0.235 and 0.229 tasks per cycle (seeds 1 and 2), so the walks of one
+namespace follow each other with almost none of the 41-cycle list round trip showing.
+With the prefetch offers switched off in a copy of the RTL, the same pass split at 0.105
+tasks per cycle, one command per round trip. The data pass wrote 62.5 bytes per cycle
+into the chunk buffers.
+
 Each SGL block also has a testbench of its own (``sgl_walk``, ``sgl_resolve``,
 ``sgl_read`` and ``sgl_write``, the last also for the write merge), with a reference of
-the walk or of the engine's bytes written from the rules.
+the walk or of the engine's bytes written from the rules. The walker's testbench offers
+prefetches for the walks queued behind each running walk, as the splitter does, and
+adds these tests:
+
+==============  =======================================================================
+Test            What it covers
+==============  =======================================================================
+prefetch        400 walks of six namespaces, half of them with a list in one beat, at
+                a host latency of 20 to 120 cycles; a prefetched one-beat walk must
+                read nothing while it runs
+prefetch_end    walks that leave their queue with the prefetched beat still out or
+                arrived, their window taken by another walk whose first beat lies in
+                the same half (the beat must be dropped and idle must stay low until
+                it returns), and walks that fail on their first descriptor while
+                their prefetched beat is held for 700 cycles (the end entry must come
+                after it)
+prefetch_ids    ``slow_four`` with three prefetched walks queued behind each held
+                walk: other namespaces still get IDs, and no namespace has more than
+                two reads out
+==============  =======================================================================
+

@@ -578,6 +578,18 @@ Every target is met. The block completes about 23.3 bytes per cycle in the
 throughput and fairness tests, and the shares follow the dispatcher's weights
 in both fairness variants.
 
+The unit testbench ``prp_dma_sgl`` adds ``sgl_prefetch`` for SGL commands of
+several chunks on one namespace, which the top-level SGL target test does not
+reach with its 4 KiB writes. It sends 64 writes of 32 KiB to namespace 0, each
+with SGL1 a Last Segment of two Data Blocks, at a host read latency of 40
+cycles. With every task released as soon as it is created, the namespace must
+split at least 0.2 tasks per cycle. Walking one command per list round trip
+gives at most 0.11, so only the walker's list prefetch passes. With the data
+moved, the chunk buffers must be written at 21 bytes per cycle or more. The
+walker's own testbench ``sgl_walk`` covers the prefetch in ``prefetch``,
+``prefetch_end`` and ``prefetch_ids``, as the document "PRP walking and host
+data movement" describes.
+
 Cover points
 ------------
 
