@@ -402,9 +402,10 @@ Data Block and 61.6 with a Last Segment of two Data Blocks (simulator).
 
 The split pass of ``sgl_prefetch`` shows the list prefetch at work. The splitter takes
 three cycles per SGL task and about nine more per command, which limits 32 KiB
-commands to about 0.24 tasks per cycle whatever the walker does. In Verilator the pass
-split 512 tasks at 0.235 and 0.229 tasks per cycle (seeds 1 and 2), so the walks of one
-namespace follow each other with almost none of the 41-cycle list round trip showing.
+commands to about 0.24 tasks per cycle whatever the walker does. The pass split 512
+tasks at 0.236 and 0.232 tasks per cycle in the simulator and at 0.235 and 0.228 in
+Verilator (seeds 1 and 2), so the walks of one namespace follow each other with almost
+none of the 41-cycle list round trip showing.
 With the prefetch offers switched off in a copy of the RTL, the same pass split at 0.105
 tasks per cycle, one command per round trip. The data pass wrote 62.5 bytes per cycle
 into the chunk buffers.
