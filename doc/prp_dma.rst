@@ -16,6 +16,7 @@ cbg_prp_split_lists    range-list passes of a DSM at the head of its queue
 cbg_prp_split_task     task and split FIFOs, task records, SGL walk starts and cursors
 cbg_prp_ranges         DSM range list check and single-range reads
 cbg_prp_resolve        task records, PRP list reads, page pieces of a DMA request
+cbg_prp_task_queue     resolved tasks queued per namespace, round robin to the engines
 cbg_prp_host_read      host reads into buffer lines, up to 64 tasks in flight
 cbg_prp_host_write     buffer lines (or zeros) out to the host, write responses
 =====================  ================================================================
@@ -121,12 +122,53 @@ an AXI error on any beat of a task turns its response into Data Transfer Error.
 
 The write engine reads lines from the buffer, shifts them to the host lanes and sets the
 strobes. A buffer read is issued only when the W FIFO has room for its line, because
-read data cannot be held back. It streams one task at a time and keeps up to 16 tasks
-waiting for write responses. The response of a DmaToHost or DmaZeroHost follows the B
-of its last burst. W beats can run ahead of their AW.
+read data cannot be held back. It streams one task at a time, taken from the task
+queue, and keeps up to 16 tasks waiting for write responses. The response of a DmaToHost or DmaZeroHost follows
+the B of its last burst. W beats can run ahead of their AW.
 
 Admin moves (admin_dma) take the reserved buffer and the firmware's PRP1 and PRP2, one at
 a time, and answer on admin_dma_rsp.
+
+Namespace queues
+~~~~~~~~~~~~~~~~
+
+The resolver takes DMA requests in arrival order, one every two or three
+cycles when no list entry is needed, and never waits for a data engine. Each
+resolved task (its descriptor of one or two host pieces) goes into the task
+queue, which keeps one linked list per namespace and direction. The
+namespace of every tag is noted at task creation in a small RAM that the
+resolver reads together with the task record. The descriptor is stored in a RAM indexed by tag, and the links in a second RAM
+of one tag per tag, so a list costs only its head and tail registers. A task
+has at most one DMA request at a time, so the RAMs never fill. An admin move
+waits in a register of its own and takes its turn like a 33rd namespace.
+
+Each engine has one output register in front of it. For reads the queue
+fills it whenever it is empty, picking the next namespace in round robin
+among those with a read waiting. For writes it waits until the write engine
+asks for its next task, which the engine does when it is idle or has at most
+four buffer reads of its current task left to issue. So the follower is
+chosen only in the last few cycles of the current task, and a task that
+arrives earlier still gets its turn. A pick takes three cycles (grant, RAM
+read, output register), which overlaps the tail of the current task, so the
+stream has no longer gaps than before. The read and write sides share the
+RAMs' read ports and alternate when both pick in one cycle.
+
+This gives the bound of the interface specification. Say namespace B's task
+joins its queue while k other namespaces have writes queued. Ahead of it are
+at most the task being streamed, its chosen follower and one task of each of
+the k namespaces, so k + 2 tasks. A PRP task streams at most 65 beats (4 KiB
+at a dword offset), and the engine needs a few cycles between tasks. For
+example, with one namespace flooding 32 DmaZeroHost tasks and the host taking
+a beat every cycle, B's DmaToHost starts its first beat after at most 3 of
+the flood's tasks, about 210 cycles. Reads
+follow the same rule for read IDs: B's task is given an ID after at most the
+task in the output register and one task of every other namespace with reads
+queued, once an ID is free.
+
+The resolver itself still runs in arrival order. A request whose pages need
+list entries holds the requests behind it only while the first-page slots
+are all busy or the chain walker is busy, which depends on host read latency
+and not on how much data other namespaces have queued.
 
 SGL addressing
 --------------
@@ -240,7 +282,12 @@ order they finish.
 
 The write merge takes bursts from the PRP and the SGL write engines in round
 robin and records the order of their write data when it first offers the
-address, so write data never waits for the host's AWREADY.
+address, so write data never waits for the host's AWREADY. Whenever both
+engines have a burst waiting they alternate, so a PRP task of 4 KiB (at most
+two bursts) waits at the merge for at most two SGL bursts, and each SGL
+burst for at most one PRP burst. The SGL engine itself goes round its
+contexts burst by burst, and a namespace holds at most four of the eight
+contexts.
 
 =================  ============================================================
 AXI IDs            Use when SGL is built
@@ -290,6 +337,15 @@ chunk_buf       prp_shapes traffic with random reads and writes on the other buf
                 ports, checking data, read latency and buf_nonzero
 reset           three resets in mid-traffic, each followed by an admin move offered in
                 the first cycle after reset and a new batch of random commands
+ns_writes       namespace 0 has 32 DmaToHost tasks queued when namespace 1 asks for
+                one, which must start within 3 of namespace 0's tasks and the
+                cycles of the bound
+ns_zero         the same with namespace 0's tasks as DmaZeroHost
+ns_reads        the same for DmaToBuffer, with the host taking a read address only
+                every 32 cycles so that namespace 0's reads queue, counted in read
+                addresses of namespace 0 ahead of namespace 1's
+ns_mixed        random commands of six namespaces with some namespaces much busier
+                than others, checking every byte and the bound for every task
 ==============  =======================================================================
 
 Every test also checks buffer ownership (no buffer handed out while held, with random
