@@ -128,6 +128,7 @@ module cbg_prp_dma
   logic                                      resolve_idle;
   logic                                      read_idle;
   logic                                      write_idle;
+  logic                                      queue_idle;
 
   // Read address sources: task reads, list entries, range lists, and with
   // SGL the walker, the SGL resolver and SGL task reads
@@ -149,9 +150,15 @@ module cbg_prp_dma
   logic                                      to_data;
   logic                                      to_range;
 
+  logic                                      resolved_valid;
+  logic                                      resolved_ready;
+  logic                                      resolved_write;
+  ns_t                                       resolved_ns;
+  desc_t                                     resolved_desc;
   logic                                      read_desc_valid;
   logic                                      read_desc_ready;
   desc_t                                     read_desc;
+  logic                                      write_want;
   logic                                      write_desc_valid;
   logic                                      write_desc_ready;
   desc_t                                     write_desc;
@@ -299,6 +306,9 @@ module cbg_prp_dma
       .record_valid (record_valid),
       .record_tag   (record_tag),
       .record       (record),
+      .ns_note_valid(task_new_valid && task_new_ready),
+      .ns_note_tag  (task_new.tag),
+      .ns_note_ns   (task_new.ns),
       .dma_req_valid(dma_req_valid && running),
       .dma_req_ready(resolve_req_ready),
       .dma_req      (dma_req),
@@ -310,12 +320,11 @@ module cbg_prp_dma
       .list_ar      (list_ar),
       .list_r_valid (r_valid && !to_data && !to_range && !to_sgl),
       .list_r       (host_r),
-      .read_valid   (read_desc_valid),
-      .read_ready   (read_desc_ready),
-      .read_desc    (read_desc),
-      .write_valid  (write_desc_valid),
-      .write_ready  (write_desc_ready),
-      .write_desc   (write_desc),
+      .task_valid   (resolved_valid),
+      .task_ready   (resolved_ready),
+      .task_write   (resolved_write),
+      .task_ns      (resolved_ns),
+      .task_desc    (resolved_desc),
       .error_valid  (done_req[0]),
       .error_ready  (done_gnt[0] && done_accept),
       .error_done   (done_source[0]),
@@ -327,6 +336,28 @@ module cbg_prp_dma
 
   assign admin_dma_ready = admin_ready_raw && !admin_busy && running;
   assign dma_req_ready   = resolve_req_ready && running;
+
+  // Namespace queues of the data engines
+  cbg_prp_task_queue #(
+      .Cfg   (Cfg),
+      .desc_t(desc_t)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (resolved_valid),
+      .push_ready (resolved_ready),
+      .push_write (resolved_write),
+      .push_ns    (resolved_ns),
+      .push_desc  (resolved_desc),
+      .read_valid (read_desc_valid),
+      .read_ready (read_desc_ready),
+      .read_desc  (read_desc),
+      .write_want (write_want),
+      .write_valid(write_desc_valid),
+      .write_ready(write_desc_ready),
+      .write_desc (write_desc),
+      .idle       (queue_idle)
+  );
 
   // Host to buffer
   cbg_prp_host_read #(
@@ -369,6 +400,7 @@ module cbg_prp_dma
   ) u_write (
       .clk            (clk),
       .rst_n          (rst_n),
+      .next_want      (write_want),
       .desc_valid     (write_desc_valid),
       .desc_ready     (write_desc_ready),
       .desc           (write_desc),
@@ -617,7 +649,7 @@ module cbg_prp_dma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) dma_idle <= 1'b0;
     else
-      dma_idle <= split_idle && resolve_idle && read_idle && write_idle && sgl_idle &&
+      dma_idle <= split_idle && resolve_idle && queue_idle && read_idle && write_idle && sgl_idle &&
         rsp_count == '0 && !admin_busy && !cmd_valid;
   end
 

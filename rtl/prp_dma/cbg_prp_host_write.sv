@@ -2,7 +2,9 @@
 // after another, in the order of their AW requests, and their B responses are
 // counted per write ID so several tasks can wait for responses at once. Each
 // host beat joins the tail of the previous buffer line with the head of the
-// current one, shifted to the host byte lanes.
+// current one, shifted to the host byte lanes. The engine asks for its next
+// task only near the end of the current one, so that the namespace queues
+// choose it as late as they can.
 module cbg_prp_host_write
   import cbg_pkg::*;
 #(
@@ -13,10 +15,12 @@ module cbg_prp_host_write
     parameter type haxi_b_t = cbg_pkg::haxi_b_t,
     parameter type cb_rd_req_t = cbg_pkg::cb_rd_req_t,
     parameter type cb_rd_rsp_t = cbg_pkg::cb_rd_rsp_t,
-    parameter int unsigned Slots = 16
+    parameter int unsigned Slots = 16,
+    parameter int unsigned Lookahead = 4
 ) (
     input logic clk,
     input logic rst_n,
+    output logic next_want,
     input logic desc_valid,
     output logic desc_ready,
     input desc_t desc,
@@ -125,6 +129,7 @@ module cbg_prp_host_write
   end
 
   assign desc_ready = state == WrIdle && slot_found && aw_fifo_ready;
+  assign next_want = state != WrRun || 32'(cur_lines - issued) <= Lookahead;
   assign accept = desc_valid && desc_ready;
 
   // Address requests

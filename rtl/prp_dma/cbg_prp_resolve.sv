@@ -1,6 +1,7 @@
-// Turns a DMA request into the one or two host page pieces of its task. The
-// task record written at task creation gives the command's PRPs and the
-// task's place in the transfer. Entries of a PRP list are read from the host
+// Turns a DMA request into the one or two host page pieces of its task, which
+// then wait in the namespace queues of the data engines. The task record
+// written at task creation gives the command's PRPs and the task's place in
+// the transfer, and a table by tag gives its namespace. Entries of a PRP list are read from the host
 // as they are needed: entries on the first list page are read with up to
 // Pending reads in flight, and entries behind a chain pointer are found by a
 // walker that follows the chain one read at a time. The record of an SGL task
@@ -29,6 +30,13 @@ module cbg_prp_resolve
     input tag_t record_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [RecordWidth-1:0] record,
+    input logic ns_note_valid,
+    // Sized for the full configuration, so a smaller one leaves the top bits
+    // unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tag_t ns_note_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ns_t ns_note_ns,
     input logic dma_req_valid,
     output logic dma_req_ready,
     input dma_req_t dma_req,
@@ -40,12 +48,11 @@ module cbg_prp_resolve
     output haxi_ar_t list_ar,
     input logic list_r_valid,
     input haxi_r_t list_r,
-    output logic read_valid,
-    input logic read_ready,
-    output desc_t read_desc,
-    output logic write_valid,
-    input logic write_ready,
-    output desc_t write_desc,
+    output logic task_valid,
+    input logic task_ready,
+    output logic task_write,
+    output ns_t task_ns,
+    output desc_t task_desc,
     output logic error_valid,
     input logic error_ready,
     output done_t error_done,
@@ -77,6 +84,7 @@ module cbg_prp_resolve
   typedef struct packed {
     logic                       admin;
     tag_t                       tag;
+    ns_t                        ns;
     dma_op_e                    op;
     buf_id_t                    buf_id;
     record_t                    rec;
@@ -102,6 +110,7 @@ module cbg_prp_resolve
   logic                                 s1_valid;
   ctx_t                                 s1;
   logic           [    RecordWidth-1:0] ram_rd_data;
+  ns_t                                  ns_rd_data;
   logic                                 take_dma;
   logic                                 take_admin;
   record_t                              s0_record;
@@ -183,6 +192,21 @@ module cbg_prp_resolve
       .rd_data(ram_rd_data)
   );
 
+  cbg_ram_1r1w #(
+      .Depth    (Cfg.NumTags),
+      .Width    ($bits(ns_t)),
+      .OutputReg(1'b0)
+  ) u_namespaces (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (ns_note_valid),
+      .wr_addr($clog2(Cfg.NumTags)'(ns_note_tag)),
+      .wr_data(ns_note_ns),
+      .rd_en  (take_dma),
+      .rd_addr($clog2(Cfg.NumTags)'(dma_req.tag)),
+      .rd_data(ns_rd_data)
+  );
+
   // Intake: one request at a time, admin first
   assign admin_ready   = !s0_valid && !s1_valid;
   assign dma_req_ready = !s0_valid && !s1_valid && !admin_valid;
@@ -225,6 +249,7 @@ module cbg_prp_resolve
         s1_valid  <= 1'b1;
         s1.admin  <= s0_admin;
         s1.tag    <= s0_admin ? '0 : s0_req.tag;
+        s1.ns     <= s0_admin ? '0 : ns_rd_data;
         s1.op     <= s0_admin ? (s0_admin_req.to_host ? DmaToHost : DmaToBuffer) : s0_req.op;
         s1.buf_id <= s0_admin ? s0_admin_req.buf_id : s0_req.buf_id;
         s1.rec    <= s0_record;
@@ -516,21 +541,17 @@ module cbg_prp_resolve
     build_is_error        = status != StsSuccess;
   end
 
-  always_comb begin
-    if (build_is_error) build_ready = error_ready;
-    else if (build_ctx.op == DmaToBuffer) build_ready = read_ready;
-    else build_ready = write_ready;
-  end
+  assign build_ready = build_is_error ? error_ready : task_ready;
 
   assign build_take  = build_valid && build_ready;
   assign s1_to_build = build_take && !build_from_pend;
 
   assign error_valid = build_valid && build_is_error;
   assign error_done  = build_done;
-  assign read_valid  = build_valid && !build_is_error && build_ctx.op == DmaToBuffer;
-  assign read_desc   = build_desc;
-  assign write_valid = build_valid && !build_is_error && build_ctx.op != DmaToBuffer;
-  assign write_desc  = build_desc;
+  assign task_valid  = build_valid && !build_is_error;
+  assign task_write  = build_ctx.op != DmaToBuffer;
+  assign task_ns     = build_ctx.ns;
+  assign task_desc   = build_desc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

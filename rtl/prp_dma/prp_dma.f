@@ -4,6 +4,7 @@ rtl/prp_dma/cbg_prp_split_lists.sv
 rtl/prp_dma/cbg_prp_split_task.sv
 rtl/prp_dma/cbg_prp_split.sv
 rtl/prp_dma/cbg_prp_resolve.sv
+rtl/prp_dma/cbg_prp_task_queue.sv
 rtl/prp_dma/cbg_prp_host_read.sv
 rtl/prp_dma/cbg_prp_host_write.sv
 rtl/prp_dma/cbg_sgl_walk.sv
