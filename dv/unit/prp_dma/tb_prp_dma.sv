@@ -208,6 +208,7 @@ module tb_prp_dma #(
   int task_ready_pct = 80;
   int range_extra_latency = 0;
   int list_extra_latency = 0;
+  int ar_every = 0;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -390,9 +391,11 @@ module tb_prp_dma #(
           errors++;
         end
         check_sgl_read(host_ar.id, host_ar.addr, host_ar.len + 1);
+        note_read_start(host_ar.addr, cycle);
         rd_q.push_back(burst);
       end
-      host_ar_ready <= backpressure ? ($urandom % 4 != 0) : 1'b1;
+      if (ar_every != 0) host_ar_ready <= cycle % ar_every == 0;
+      else host_ar_ready <= backpressure ? ($urandom % 4 != 0) : 1'b1;
 
       free = !host_r_valid;
       if (host_r_valid && host_r_ready) begin
@@ -437,6 +440,7 @@ module tb_prp_dma #(
   wr_burst_t aw_q[$];
   b_entry_t b_q[$];
   haxi_w_t w_q[$];
+  longint w_cycle_q[$];
   int w_count = 0;
 
   always @(posedge clk) begin
@@ -455,11 +459,16 @@ module tb_prp_dma #(
         aw_q.push_back(burst);
       end
       // W may run ahead of its AW, so beats wait here for their burst
-      if (host_w_valid && host_w_ready) w_q.push_back(host_w);
+      if (host_w_valid && host_w_ready) begin
+        w_q.push_back(host_w);
+        w_cycle_q.push_back(cycle);
+      end
       while (w_q.size() != 0 && aw_q.size() != 0) begin
         longint unsigned base;
         haxi_w_t beat;
         beat = w_q.pop_front();
+        if (w_count == 0) note_write_start(aw_q[0].addr, w_cycle_q[0]);
+        void'(w_cycle_q.pop_front());
         base = (aw_q[0].addr & ~64'h3f) + 64 * w_count;
         for (int b = 0; b < 64; b++) begin
           if (beat.strb[b]) begin
@@ -1665,8 +1674,11 @@ module tb_prp_dma #(
   bit checking = 0;
   bit requesting = 0;
 
-  // DMA requester: one request per task, issued as tasks arrive
+  // DMA requester: one request per task, issued as tasks arrive, or prepared
+  // and held for a test to release in an order of its own
   bit zero_host_reads = 0;
+  bit hold_requests = 0;
+  task_new_t held_q[$];
   bit force_zero_host = 0;
 
   always begin
@@ -1693,20 +1705,137 @@ module tb_prp_dma #(
         p.op = DmaToBuffer;
       end
       by_tag[t.tag] = p;
-      dma_req.tag <= t.tag;
-      dma_req.op <= p.op;
-      dma_req.buf_id <= t.buf_id;
-      dma_req_valid <= 1'b1;
-      dma_outstanding++;
-      forever begin
-        @(negedge clk);
-        if (dma_req_ready) break;
-      end
-      @(posedge clk);
-      dma_req_valid <= 1'b0;
+      if (hold_requests) held_q.push_back(t);
+      else send_request(t);
       requesting = 0;
     end
   end
+
+  // Back-to-back requests keep valid high, because an NBA that drops it at
+  // the end of one call and one that raises it at the start of the next can
+  // be applied in either order.
+  task automatic send_request(task_new_t t, bit more = 0);
+    dma_req.tag <= t.tag;
+    dma_req.op <= by_tag[t.tag].op;
+    dma_req.buf_id <= t.buf_id;
+    dma_req_valid <= 1'b1;
+    dma_outstanding++;
+    forever begin
+      @(negedge clk);
+      if (dma_req_ready) break;
+    end
+    @(posedge clk);
+    if (!more) dma_req_valid <= 1'b0;
+  endtask
+
+  // Task starts of PRP data moves: a write task starts with its first W beat
+  // and a read task with its first read address. A task is counted from the
+  // cycle its resolved pieces join the namespace queues, which the testbench
+  // sees inside the unit, because requests are resolved in arrival order and
+  // PRP list reads of earlier requests may hold it there. Every start of
+  // another namespace's task is charged to the waiting tasks of the same
+  // direction. A task may see one start of every other namespace plus three
+  // more: a sector-sized task wholly in the W FIFO, the task in the engine and
+  // the task chosen to follow it.
+  localparam int unsigned StartsOnTheWay = 3;
+  bit track_starts = 0;
+  int start_tag[longint unsigned];
+  int wait_ns[int];
+  bit wait_write[int];
+  longint wait_since[int];
+  longint requested_at[int];
+  int wait_others[Tags][Ns];
+  int start_ahead[int];
+  longint start_wait[int];
+  longint start_from_request[int];
+  int starts_seen = 0;
+  int most_extra = -1;
+
+  // Handshakes are sampled on the falling edge, ahead of the edge that takes them
+  always @(negedge clk) begin
+    if (rst_n && track_starts && dma_req_valid && dma_req_ready)
+      requested_at[int'(dma_req.tag)] = cycle;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && track_starts && u_dut.u_queue.push_valid && u_dut.u_queue.push_ready &&
+        !u_dut.u_queue.push_desc.admin && by_tag.exists(
+            u_dut.u_queue.push_desc.tag
+        )) begin
+      pending_t p;
+      int tag;
+      tag = int'(u_dut.u_queue.push_desc.tag);
+      p = by_tag[tag];
+      start_tag[host_addr(p.slot, p.e.xfer_offset)] = tag;
+      wait_ns[tag] = int'(cmds[p.slot].c.ns);
+      wait_write[tag] = p.op != DmaToBuffer;
+      wait_since[tag] = cycle;
+      for (int ns = 0; ns < int'(Ns); ns++) wait_others[tag][ns] = 0;
+    end
+  end
+
+  function automatic void note_start(longint unsigned addr, longint when, bit write);
+    int tag;
+    int total;
+    int spread;
+    if (!track_starts || !start_tag.exists(addr)) return;
+    tag = start_tag[addr];
+    start_tag.delete(addr);
+    if (!wait_ns.exists(tag)) return;
+    if (wait_write[tag] != write) begin
+      $error("task of tag %0d started in the wrong direction", tag);
+      errors++;
+    end
+    foreach (wait_ns[other]) begin
+      if (other != tag && wait_write[other] == write && wait_ns[other] != wait_ns[tag] &&
+          wait_since[other] < when)
+        wait_others[other][wait_ns[tag]]++;
+    end
+    total  = 0;
+    spread = 0;
+    for (int ns = 0; ns < int'(Ns); ns++) begin
+      total += wait_others[tag][ns];
+      if (wait_others[tag][ns] != 0) spread++;
+    end
+    start_ahead[tag] = total;
+    start_wait[tag]  = when - wait_since[tag];
+    if (requested_at.exists(tag)) start_from_request[tag] = when - requested_at[tag];
+    starts_seen++;
+    if (total - spread > most_extra) most_extra = total - spread;
+    if (total - spread > int'(StartsOnTheWay)) begin
+      $error("namespace %0d %s task (tag %0d) started after %0d tasks of %0d other namespaces",
+             wait_ns[tag], write ? "write" : "read", tag, total, spread);
+      errors++;
+    end
+    wait_ns.delete(tag);
+    wait_write.delete(tag);
+    wait_since.delete(tag);
+  endfunction
+
+  function automatic void note_write_start(longint unsigned addr, longint when);
+    note_start(addr, when, 1);
+  endfunction
+
+  function automatic void note_read_start(longint unsigned addr, longint when);
+    note_start(addr, when, 0);
+  endfunction
+
+  // A task answered without a start (an error) leaves the books
+  function automatic void starts_drop(int tag);
+    longint unsigned addrs[$];
+    wait_ns.delete(tag);
+    wait_write.delete(tag);
+    wait_since.delete(tag);
+    foreach (start_tag[addr]) if (start_tag[addr] == tag) addrs.push_back(addr);
+    foreach (addrs[i]) start_tag.delete(addrs[i]);
+  endfunction
+
+  function automatic void starts_clear();
+    start_tag.delete();
+    wait_ns.delete();
+    wait_write.delete();
+    wait_since.delete();
+  endfunction
 
   // Response checker
   task_new_t check_q[$];
@@ -1818,6 +1947,7 @@ module tb_prp_dma #(
       checking = 0;
       dma_outstanding--;
       dma_done_total++;
+      starts_drop(int'(t.tag));
       by_tag.delete(t.tag);
       release_task(t);
     end
@@ -2414,6 +2544,111 @@ module tb_prp_dma #(
     glb_cfg.shared_bufs = 9'(Cfg.NumBufs - 1);
   endtask
 
+  // Namespace 0 has a long queue of tasks of one kind when namespace 1 asks
+  // for one. The requests are held until every task is prepared and then sent
+  // back to back, namespace 0's first. The testbench's configuration has 32
+  // buffers and keeps one for admin moves, so namespace 0 gets 30 tasks.
+  localparam int unsigned TaskCycles = 75;
+
+  task automatic test_ns_isolation(dma_op_e op);
+    int flood_slot;
+    int lone_slot;
+    int flood_tasks;
+    int lone_tag;
+    int budget;
+    int allowed;
+    task_new_t lone[$];
+    task_kind_e kind;
+    flood_tasks = Cfg.NumBufs - 2;
+    backpressure = 0;
+    host_min_latency = 40;
+    host_max_latency = 40;
+    if (op == DmaToBuffer) ar_every = 32;
+    force_zero_host = op == DmaZeroHost;
+    kind = (op == DmaToBuffer) ? KindWrite : KindRead;
+    track_starts = 1;
+    hold_requests = 1;
+    add_cmd(kind, 0, 1, 1000, flood_tasks - 1, 4 * urand(0, 1023), 0, 0, flood_slot);
+    cmd_q.push_back(cmds[flood_slot].c);
+    add_cmd(kind, 1, 1, 2000, 0, 4 * urand(1, 1023), 0, 0, lone_slot);
+    cmd_q.push_back(cmds[lone_slot].c);
+
+    budget = 100000;
+    while (held_q.size() != flood_tasks + 1 || requesting) begin
+      @(posedge clk);
+      budget--;
+      if (budget == 0) $fatal(1, "%0d of %0d tasks prepared", held_q.size(), flood_tasks + 1);
+    end
+    hold_requests = 0;
+    foreach (held_q[i]) begin
+      if (held_q[i].ns == 0) send_request(held_q[i], 1);
+      else lone.push_back(held_q[i]);
+    end
+    held_q.delete();
+    lone_tag = int'(lone[0].tag);
+    send_request(lone[0]);
+    wait_done(200000);
+    check_guards();
+
+    // One task of namespace 0 in its turn, plus the ones on their way
+    allowed = 1 + int'(StartsOnTheWay);
+    if (!start_ahead.exists(lone_tag)) begin
+      $error("namespace 1's task never started");
+      errors++;
+    end else begin
+      $display(
+          "%s: namespace 1's task started after %0d of namespace 0's %0d tasks, %0d cycles after it was queued and %0d after its request",
+          op.name(), start_ahead[lone_tag], flood_tasks, start_wait[lone_tag],
+          start_from_request[lone_tag]);
+      if (start_ahead[lone_tag] > allowed) begin
+        $error("namespace 1 waited for %0d tasks of namespace 0, at most %0d allowed",
+               start_ahead[lone_tag], allowed);
+        errors++;
+      end
+      if (op != DmaToBuffer && start_wait[lone_tag] > allowed * int'(TaskCycles) + 40) begin
+        $error("namespace 1 waited %0d cycles, at most %0d allowed", start_wait[lone_tag],
+               allowed * int'(TaskCycles) + 40);
+        errors++;
+      end
+    end
+    if (starts_seen != flood_tasks + 1) begin
+      $error("%0d task starts seen, expected %0d", starts_seen, flood_tasks + 1);
+      errors++;
+    end
+    force_zero_host = 0;
+    ar_every = 0;
+  endtask
+
+  // Random PRP traffic of six namespaces: two with many large commands, four
+  // with a few small ones, reads with data and zeros mixed with writes. Every
+  // byte is checked and every task's start against the round robin.
+  task automatic test_ns_mixed();
+    int slot;
+    track_starts = 1;
+    zero_host_reads = 1;
+    for (int round = 0; round < 8; round++) begin
+      for (int busy = 0; busy < 2; busy++) begin
+        for (int i = 0; i < 2; i++) begin
+          add_cmd(($urandom % 2) ? KindWrite : KindRead, busy, 1, urand(0, 50000), urand(15, 31),
+                  ($urandom % 2) ? 0 : 4 * urand(1, 1023), 0, 0, slot);
+          cmd_q.push_back(cmds[slot].c);
+        end
+      end
+      for (int light = 2; light < 6; light++) begin
+        random_prp_cmd(($urandom % 2) ? KindWrite : KindRead, light);
+      end
+      wait_done(400000);
+    end
+    check_guards();
+    zero_host_reads = 0;
+    $display("ns_mixed: %0d task starts, at most %0d beyond one per other namespace", starts_seen,
+             most_extra);
+    if (starts_seen == 0) begin
+      $error("no task start seen");
+      errors++;
+    end
+  endtask
+
   // Lines of a stream until every command is done: buffer lines written by
   // the host read engines, or host write beats
   longint stream_lines;
@@ -2462,7 +2697,7 @@ module tb_prp_dma #(
       errors++;
     end
 
-    // Host write stream of the same size, reported only
+    // Host write stream of the same size
     for (int i = 0; i < 48; i++) begin
       add_cmd(KindRead, i % 4, 1, 64 * i, 7, 0, 0, 0, slot);
       cmd_q.push_back(cmds[slot].c);
@@ -2471,6 +2706,10 @@ module tb_prp_dma #(
     rate = 64.0 * stream_lines / real'(stream_last - stream_first + 1);
     $display("host write stream: %0d beats in %0d cycles, %0.1f bytes per cycle", stream_lines,
              stream_last - stream_first + 1, rate);
+    if (rate < 60.2) begin
+      $error("host write stream below 60.2 bytes per cycle: %0.1f", rate);
+      errors++;
+    end
   endtask
 
   // Testbench state of everything the design forgets in a reset
@@ -2479,7 +2718,9 @@ module tb_prp_dma #(
     rd_q.delete();
     aw_q.delete();
     w_q.delete();
+    w_cycle_q.delete();
     b_q.delete();
+    starts_clear();
     w_count = 0;
     release_q.delete();
     dma_wait_q.delete();
@@ -3438,6 +3679,10 @@ module tb_prp_dma #(
       "sgl_mixed": test_sgl_mixed();
       "sgl_dsm": test_sgl_dsm();
       "sgl_throughput": test_sgl_throughput();
+      "ns_writes": test_ns_isolation(DmaToHost);
+      "ns_zero": test_ns_isolation(DmaZeroHost);
+      "ns_reads": test_ns_isolation(DmaToBuffer);
+      "ns_mixed": test_ns_mixed();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
