@@ -1757,14 +1757,17 @@ module tb_prp_dma #(
       requested_at[int'(dma_req.tag)] = cycle;
   end
 
+  logic queue_push;
+  tag_t queue_push_tag;
+  assign queue_push = u_dut.u_queue.push_valid && u_dut.u_queue.push_ready &&
+      !u_dut.u_queue.push_desc.admin;
+  assign queue_push_tag = u_dut.u_queue.push_desc.tag;
+
   always @(negedge clk) begin
-    if (rst_n && track_starts && u_dut.u_queue.push_valid && u_dut.u_queue.push_ready &&
-        !u_dut.u_queue.push_desc.admin && by_tag.exists(
-            u_dut.u_queue.push_desc.tag
-        )) begin
+    if (rst_n && track_starts && queue_push && by_tag.exists(queue_push_tag)) begin
       pending_t p;
       int tag;
-      tag = int'(u_dut.u_queue.push_desc.tag);
+      tag = int'(queue_push_tag);
       p = by_tag[tag];
       start_tag[host_addr(p.slot, p.e.xfer_offset)] = tag;
       wait_ns[tag] = int'(cmds[p.slot].c.ns);
