@@ -3,9 +3,9 @@ Coburg-NVMe design review
 
 The architecture was reviewed before any RTL was written, and again later
 with the second set of cases at the end of the table. Rows 17 and 18 came
-from a review of the finished RTL rather than of the plan. Each finding below
-is a concrete case that broke the design, with the change that fixed it and
-the run that shows the fix holds. A row whose test is not written yet says
+from a review of the finished RTL rather than of the plan, and row 19 from a
+top-level test. Each finding below is a concrete case that broke the design,
+with the change that fixed it and the run that shows the fix holds. A row whose test is not written yet says
 so, and the test plan lists what is still missing.
 
 .. list-table::
@@ -217,6 +217,23 @@ so, and the test plan lists what is still missing.
      - Unit: ``cq_post`` tests ``ct_share``, ``ct_share_zero`` and
        ``ct_share_over``, ``qos`` register tests. Top level:
        ``ct_isolation`` and ``ct_share_zero``.
+   * - 19
+     - Found by a top-level test. A reader's 4 KiB reads ran beside two
+       namespaces whose token buckets released their read floods in bunches.
+       The PRP write engine took DMA requests in arrival order, one task at a
+       time, so each reader task waited behind every flood DmaZeroHost queued
+       ahead of it, three to five tasks at p99, and the reader's p99 grew 24%
+       to 37% against the 25% target. A read backlog of one namespace held
+       the next read task of another in the same way.
+     - high
+     - Resolved PRP tasks wait in one queue per namespace and direction, and
+       the read and write engines take them in round robin over namespaces.
+       The write engine asks for its next task only near the end of the
+       current one. PRP and SGL write bursts alternate at the write merge.
+     - Unit: ``prp_dma`` tests ``ns_writes``, ``ns_zero``, ``ns_reads`` and
+       ``ns_mixed``, and ``throughput`` for the write stream's rate. Top
+       level: ``token_buckets``, ``perf_read_isolation`` and
+       ``perf_unique_writes``.
 
 Review of the SGL addressing plan
 ---------------------------------

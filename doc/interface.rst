@@ -775,18 +775,17 @@ Queues and resources
 - A namespace whose floor of slots, tags or buffers is unused never waits
   behind another namespace for them.
 - Host data moves of one namespace keep the order of their DMA requests, and
-  the order between namespaces is free. The host writes of task data (a
-  Read's data and the zeros of an unwritten chunk) are streamed one task at a
-  time in round robin over the namespaces that have such tasks waiting. A
-  task waits for at most the task being streamed, the one task already chosen
-  to follow it and one task of every other namespace with writes waiting. The
-  host reads of write data take their read IDs in the same round robin, so a
-  task waits for at most one task already chosen and one task of every other
-  namespace with reads waiting before it gets an ID. A task whose pages come
-  from PRP list entries joins its namespace's turn once those entries have
-  been read. With SGL built, the write bursts of PRP and SGL tasks alternate
-  whenever both are waiting, so a burst waits for at most one burst of the
-  other kind.
+  the order between namespaces is free. DMA requests are resolved in arrival
+  order, and a request waits there only while PRP list entries of its own or
+  of earlier requests are read. The resolved PRP tasks of each direction (host
+  writes of a Read's data or of zeros, and host reads of a Write's data) are
+  then started one at a time in round robin over the namespaces that have
+  tasks of that direction waiting. A write task starts with its first W beat
+  and a read task with its first read address. Once resolved, a task waits
+  for at most one task of every other namespace with tasks of the same
+  direction waiting, plus at most three tasks already on their way. With SGL
+  built, the write bursts of PRP and SGL tasks alternate whenever both are
+  waiting, so a burst waits for at most one burst of the other kind.
 - A command of a namespace whose slot floor and shared cap are both 0, or of
   an unknown namespace, takes a slot of the shared pool outside every
   namespace cap and completes at once with its error status. In the first

@@ -154,16 +154,19 @@ stream has no longer gaps than before. The read and write sides share the
 RAMs' read ports and alternate when both pick in one cycle.
 
 This gives the bound of the interface specification. Say namespace B's task
-joins its queue while k other namespaces have writes queued. Ahead of it are
-at most the task being streamed, its chosen follower and one task of each of
-the k namespaces, so k + 2 tasks. A PRP task streams at most 65 beats (4 KiB
-at a dword offset), and the engine needs a few cycles between tasks. For
-example, with one namespace flooding 32 DmaZeroHost tasks and the host taking
-a beat every cycle, B's DmaToHost starts its first beat after at most 3 of
-the flood's tasks, about 210 cycles. Reads
-follow the same rule for read IDs: B's task is given an ID after at most the
-task in the output register and one task of every other namespace with reads
-queued, once an ID is free.
+joins its queue while k other namespaces have tasks of the same direction
+queued. Before it starts, at most k + 3 tasks of other namespaces start: one
+of each of the k namespaces in the round robin, and up to three that were on
+their way already. For writes these are the task in the engine, the follower
+already chosen and a task of one sector whose beats all still wait in the W
+FIFO. For reads they are the task sending its read addresses and the one
+chosen to follow it. A PRP task streams at most 65 beats (4 KiB at a dword
+offset), and the engine leaves a few cycles between tasks, so we budget 75
+cycles per task. For example, with one namespace flooding DmaZeroHost tasks
+and the host taking a beat every cycle, B's DmaToHost starts after at most 4
+of the flood's tasks, about 300 cycles after it was queued, however long the
+flood's queue is. For reads the same count holds for the read addresses,
+and the time depends on how fast the host takes them.
 
 The resolver itself still runs in arrival order. A request whose pages need
 list entries holds the requests behind it only while the first-page slots
