@@ -1732,9 +1732,10 @@ module tb_prp_dma #(
   // and a read task with its first read address. A task is counted from the
   // cycle its resolved pieces join the namespace queues, which the testbench
   // sees inside the unit, because requests are resolved in arrival order and
-  // PRP list reads of earlier requests may hold it there. Every start of
-  // another namespace's task is charged to the waiting tasks of the same
-  // direction. A task may see one start of every other namespace plus three
+  // PRP list reads of earlier requests may hold it there, or from the start of
+  // the namespace's previous task of the same direction if that is later. Every
+  // start of another namespace's task is charged to the waiting tasks of the
+  // same direction. A task may see one start of every other namespace plus three
   // more: a sector-sized task wholly in the W FIFO, the task in the engine and
   // the task chosen to follow it.
   localparam int unsigned StartsOnTheWay = 3;
@@ -1743,6 +1744,7 @@ module tb_prp_dma #(
   int wait_ns[int];
   bit wait_write[int];
   longint wait_since[int];
+  longint queued_at[int];
   longint requested_at[int];
   int wait_others[Tags][Ns];
   int start_ahead[int];
@@ -1773,6 +1775,7 @@ module tb_prp_dma #(
       wait_ns[tag] = int'(cmds[p.slot].c.ns);
       wait_write[tag] = p.op != DmaToBuffer;
       wait_since[tag] = cycle;
+      queued_at[tag] = cycle;
       for (int ns = 0; ns < int'(Ns); ns++) wait_others[tag][ns] = 0;
     end
   end
@@ -1801,7 +1804,7 @@ module tb_prp_dma #(
       if (wait_others[tag][ns] != 0) spread++;
     end
     start_ahead[tag] = total;
-    start_wait[tag]  = when - wait_since[tag];
+    start_wait[tag]  = when - queued_at[tag];
     if (requested_at.exists(tag)) start_from_request[tag] = when - requested_at[tag];
     starts_seen++;
     if (total - spread > most_extra) most_extra = total - spread;
@@ -1810,9 +1813,25 @@ module tb_prp_dma #(
              wait_ns[tag], write ? "write" : "read", tag, total, spread);
       errors++;
     end
+    next_of_namespace(tag, when);
     wait_ns.delete(tag);
     wait_write.delete(tag);
     wait_since.delete(tag);
+  endfunction
+
+  // The namespace's next task of the same direction is now at the head of its
+  // queue, and its count starts afresh
+  function automatic void next_of_namespace(int tag, longint when);
+    int next;
+    next = -1;
+    foreach (wait_ns[other]) begin
+      if (other != tag && wait_ns[other] == wait_ns[tag] && wait_write[other] == wait_write[tag] &&
+          (next < 0 || wait_since[other] < wait_since[next]))
+        next = other;
+    end
+    if (next < 0) return;
+    if (wait_since[next] < when) wait_since[next] = when;
+    for (int ns = 0; ns < int'(Ns); ns++) wait_others[next][ns] = 0;
   endfunction
 
   function automatic void note_write_start(longint unsigned addr, longint when);
