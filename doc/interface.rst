@@ -781,8 +781,9 @@ Queues and resources
   writes of a Read's data or of zeros, and host reads of a Write's data) are
   then started one at a time in round robin over the namespaces that have
   tasks of that direction waiting. A write task starts with its first W beat
-  and a read task with its first read address. Once resolved, a task waits
-  for at most one task of every other namespace with tasks of the same
+  and a read task with its first read address. Once a task is resolved and
+  the earlier tasks of its namespace in the same direction have started, it
+  waits for at most one task of every other namespace with tasks of that
   direction waiting, plus at most three tasks already on their way. With SGL
   built, the write bursts of PRP and SGL tasks alternate whenever both are
   waiting, so a burst waits for at most one burst of the other kind.

@@ -154,8 +154,8 @@ stream has no longer gaps than before. The read and write sides share the
 RAMs' read ports and alternate when both pick in one cycle.
 
 This gives the bound of the interface specification. Say namespace B's task
-joins its queue while k other namespaces have tasks of the same direction
-queued. Before it starts, at most k + 3 tasks of other namespaces start: one
+reaches the head of its queue while k other namespaces have tasks of the same
+direction queued. Before it starts, at most k + 3 tasks of other namespaces start: one
 of each of the k namespaces in the round robin, and up to three that were on
 their way already. For writes these are the task in the engine, the follower
 already chosen and a task of one sector whose beats all still wait in the W
