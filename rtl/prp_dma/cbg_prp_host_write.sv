@@ -2,9 +2,10 @@
 // after another, in the order of their AW requests, and their B responses are
 // counted per write ID so several tasks can wait for responses at once. Each
 // host beat joins the tail of the previous buffer line with the head of the
-// current one, shifted to the host byte lanes. The engine asks for its next
-// task only near the end of the current one, so that the namespace queues
-// choose it as late as they can.
+// current one, shifted to the host byte lanes. Buffer reads of the next task
+// start while the current task's last lines are still on their way, and the
+// engine asks for that task only near the end of the current one, so that the
+// namespace queues choose it as late as they can.
 module cbg_prp_host_write
   import cbg_pkg::*;
 #(
@@ -61,11 +62,14 @@ module cbg_prp_host_write
     logic       second;
   } aw_entry_t;
 
-  typedef enum logic [1:0] {
-    WrIdle,
-    WrRun,
-    WrFlush
-  } wr_state_e;
+  // What the beat side needs of a task
+  typedef struct packed {
+    logic [5:0]  shift;
+    logic [12:0] len;
+    beats_t      lines;
+    beats_t      beats;
+    beats_t      first_beats;
+  } shape_t;
 
   // Response slots
   logic      [      Slots-1:0] slot_busy;
@@ -77,20 +81,28 @@ module cbg_prp_host_write
   logic                        slot_found;
   wid_t                        slot_free;
 
-  // Current task
-  wr_state_e                   state;
-  logic                        cur_zero;
-  buf_id_t                     cur_buf;
-  line_idx_t                   cur_first_line;
-  logic      [            5:0] cur_shift;
-  logic      [           12:0] cur_len;
-  beats_t                      cur_lines;
-  beats_t                      cur_beats;
-  beats_t                      cur_first_beats;
+  // Buffer read side
+  logic                        reading;
+  logic                        read_zero;
+  buf_id_t                     read_buf;
+  line_idx_t                   read_first_line;
+  beats_t                      read_lines;
   beats_t                      issued;
-  beats_t                      received;
-  line_t                       prev_line;
+  logic                        read_may_issue;
   logic      [            3:0] in_flight;
+
+  // Beat side, and the shape of the next task while the beat side finishes
+  // the one before
+  logic                        forming;
+  shape_t                      form;
+  beats_t                      received;
+  logic                        form_flush;
+  logic                        form_finish;
+  logic                        form_free;
+  line_t                       prev_line;
+  logic                        queued_valid;
+  shape_t                      queued;
+  shape_t                      desc_shape;
 
   logic                        aw_fifo_ready;
   aw_entry_t                   aw_fifo_in;
@@ -128,8 +140,8 @@ module cbg_prp_host_write
     end
   end
 
-  assign desc_ready = state == WrIdle && slot_found && aw_fifo_ready;
-  assign next_want = state != WrRun || 32'(cur_lines - issued) <= Lookahead;
+  assign desc_ready = !reading && !queued_valid && slot_found && aw_fifo_ready;
+  assign next_want = !reading || 32'(read_lines - issued) <= Lookahead;
   assign accept = desc_valid && desc_ready;
 
   // Address requests
@@ -173,15 +185,35 @@ module cbg_prp_host_write
     else if (aw_valid && aw_ready) aw_second_phase <= aw_head.second && !aw_second_phase;
   end
 
+  // A task's reads may start while the beat side still finishes the task
+  // before it, unless that one ends with a flush beat, which needs a cycle
+  // without a line. Zero lines appear at issue, so they wait until the beat
+  // side is on their own task.
+  assign read_may_issue = !queued_valid || (!read_zero && form.beats == form.lines);
+
   // Buffer reads hold a W FIFO entry each, because read data cannot be stalled
   assign credit = 32'(wfifo_count) + 32'(in_flight) + 3 <= WFifoDepth;
-  assign issue = state == WrRun && issued != cur_lines && credit && (cur_zero || cb_rd_ready);
-  assign cb_rd_valid = state == WrRun && issued != cur_lines && credit && !cur_zero;
-  assign cb_rd.buf_id = cur_buf;
-  assign cb_rd.line = cur_first_line + line_idx_t'(issued);
+  assign issue = reading && read_may_issue && credit && (read_zero || cb_rd_ready);
+  assign cb_rd_valid = reading && read_may_issue && credit && !read_zero;
+  assign cb_rd.buf_id = read_buf;
+  assign cb_rd.line = read_first_line + line_idx_t'(issued);
 
-  assign line_valid = cur_zero ? issue : cb_rd_rsp_valid;
-  assign line_data = cur_zero ? '0 : cb_rd_rsp.data;
+  assign line_valid = (read_zero && issue) || cb_rd_rsp_valid;
+  assign line_data = cb_rd_rsp_valid ? cb_rd_rsp.data : '0;
+
+  // Beat side sequencing
+  assign form_finish = forming && (form_flush ? wfifo_ready :
+      line_valid && received + 1'b1 == form.lines && form.beats == form.lines);
+  assign form_free = !forming || form_finish;
+
+  always_comb begin
+    desc_shape = '0;
+    desc_shape.shift = desc.addr0[5:0];
+    desc_shape.len = desc.len0 + desc.len1;
+    desc_shape.lines = beats_t'((14'(desc.len0) + 14'(desc.len1) + 14'd63) >> 6);
+    desc_shape.beats       = beats_t'((14'(desc.addr0[5:0]) + 14'(desc.len0) + 14'(desc.len1) + 14'd63) >> 6);
+    desc_shape.first_beats = beats_t'((14'(desc.addr0[5:0]) + 14'(desc.len0) + 14'd63) >> 6);
+  end
 
   // Beat j takes the tail of line j-1 and the head of line j
   always_comb begin
@@ -195,20 +227,20 @@ module cbg_prp_host_write
     logic   [LineBytes-1:0] upper;
 
     index = received;
-    head_line = (state == WrFlush) ? '0 : line_data;
+    head_line = form_flush ? '0 : line_data;
     joined = {head_line, prev_line};
     beat = '0;
-    beat.data = joined[{7'd64-{1'b0, cur_shift}, 3'd0}+:LineW];
+    beat.data = joined[{7'd64-{1'b0, form.shift}, 3'd0}+:LineW];
 
     // Stream byte of lane l in beat j is 64j + l - shift
-    start_lane = (index == '0) ? {1'b0, cur_shift} : 7'd0;
-    end_byte = 14'(cur_shift) + 14'(cur_len) - {index, 6'd0};
+    start_lane = (index == '0) ? {1'b0, form.shift} : 7'd0;
+    end_byte = 14'(form.shift) + 14'(form.len) - {index, 6'd0};
     end_lane = (end_byte >= 14'd64) ? 7'd64 : 7'(end_byte);
     lower = (start_lane == 7'd64) ? '0 : ('1 << start_lane);
     upper = (end_lane == 7'd64) ? '1 : ~('1 << end_lane);
     beat.strb = lower & upper;
-    beat.last = index + 1'b1 == cur_first_beats || index + 1'b1 == cur_beats;
-    beat_push = (state == WrRun && line_valid) || (state == WrFlush && wfifo_ready);
+    beat.last = index + 1'b1 == form.first_beats || index + 1'b1 == form.beats;
+    beat_push = (forming && !form_flush && line_valid) || (form_flush && wfifo_ready);
   end
 
   cbg_fifo #(
@@ -226,54 +258,66 @@ module cbg_prp_host_write
       .count    (wfifo_count)
   );
 
-  // Task sequencing
+  // Buffer reads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state           <= WrIdle;
-      cur_zero        <= 1'b0;
-      cur_buf         <= '0;
-      cur_first_line  <= '0;
-      cur_shift       <= '0;
-      cur_len         <= '0;
-      cur_lines       <= '0;
-      cur_beats       <= '0;
-      cur_first_beats <= '0;
+      reading         <= 1'b0;
+      read_zero       <= 1'b0;
+      read_buf        <= '0;
+      read_first_line <= '0;
+      read_lines      <= '0;
       issued          <= '0;
-      received        <= '0;
-      prev_line       <= '0;
       in_flight       <= '0;
     end else begin
       in_flight <= in_flight + 4'(cb_rd_valid && cb_rd_ready) - 4'(cb_rd_rsp_valid);
-      case (state)
-        WrIdle: begin
-          if (accept) begin
-            cur_zero <= desc.zero;
-            cur_buf <= desc.buf_id;
-            cur_first_line <= desc.first_line;
-            cur_shift <= desc.addr0[5:0];
-            cur_len <= desc.len0 + desc.len1;
-            cur_lines <= beats_t'((14'(desc.len0) + 14'(desc.len1) + 14'd63) >> 6);
-            cur_beats       <= beats_t'((14'(desc.addr0[5:0]) + 14'(desc.len0) + 14'(desc.len1) + 14'd63) >> 6);
-            cur_first_beats <= beats_t'((14'(desc.addr0[5:0]) + 14'(desc.len0) + 14'd63) >> 6);
-            issued <= '0;
-            received <= '0;
-            prev_line <= '0;
-            state <= WrRun;
-          end
-        end
-        WrRun: begin
-          if (issue) issued <= issued + 1'b1;
-          if (line_valid) begin
-            prev_line <= line_data;
-            received  <= received + 1'b1;
-            if (received + 1'b1 == cur_lines) state <= (cur_beats != cur_lines) ? WrFlush : WrIdle;
-          end
-        end
-        WrFlush: begin
-          if (wfifo_ready) state <= WrIdle;
-        end
-        default: state <= WrIdle;
-      endcase
+      if (accept) begin
+        reading         <= 1'b1;
+        read_zero       <= desc.zero;
+        read_buf        <= desc.buf_id;
+        read_first_line <= desc.first_line;
+        read_lines      <= desc_shape.lines;
+        issued          <= '0;
+      end else if (issue) begin
+        issued <= issued + 1'b1;
+        if (issued + 1'b1 == read_lines) reading <= 1'b0;
+      end
+    end
+  end
+
+  // Beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forming      <= 1'b0;
+      form         <= '0;
+      received     <= '0;
+      form_flush   <= 1'b0;
+      prev_line    <= '0;
+      queued_valid <= 1'b0;
+      queued       <= '0;
+    end else begin
+      if (forming && !form_flush && line_valid) begin
+        prev_line <= line_data;
+        received  <= received + 1'b1;
+        if (received + 1'b1 == form.lines && form.beats != form.lines) form_flush <= 1'b1;
+      end
+      if (form_finish) begin
+        forming    <= 1'b0;
+        form_flush <= 1'b0;
+      end
+
+      // The next task's shape moves in once the beat side is free
+      if (form_free && (queued_valid || accept)) begin
+        forming    <= 1'b1;
+        form       <= queued_valid ? queued : desc_shape;
+        received   <= '0;
+        form_flush <= 1'b0;
+        prev_line  <= '0;
+      end
+      if (form_free) queued_valid <= 1'b0;
+      if (accept && (!form_free || queued_valid)) begin
+        queued_valid <= 1'b1;
+        queued       <= desc_shape;
+      end
     end
   end
 
@@ -334,7 +378,8 @@ module cbg_prp_host_write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) idle <= 1'b1;
     else
-      idle <= slot_busy == '0 && state == WrIdle && aw_count == '0 && wfifo_count == '0 &&
+      idle <= slot_busy == '0 && !reading && !forming && !queued_valid && aw_count == '0 &&
+          wfifo_count == '0 &&
         done_count == '0;
   end
 
@@ -348,6 +393,12 @@ module cbg_prp_host_write
   else $error("buffer read data without a read");
   assert property (@(posedge clk) disable iff (!rst_n) cb_rd_valid && !cb_rd_ready |=> cb_rd_valid)
   else $error("buffer read dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) line_valid |-> forming && !form_flush)
+  else $error("buffer line with no task to take it");
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_zero && issue && cb_rd_rsp_valid))
+  else $error("zero line and buffer line in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !queued_valid)
+  else $error("task accepted over a queued shape");
 `endif
 
 endmodule
