@@ -232,8 +232,10 @@ so, and the test plan lists what is still missing.
        current one. PRP and SGL write bursts alternate at the write merge.
      - Unit: ``prp_dma`` tests ``ns_writes``, ``ns_zero``, ``ns_reads`` and
        ``ns_mixed``, and ``throughput`` for the write stream's rate. Top
-       level: ``token_buckets``, ``perf_read_isolation`` and
-       ``perf_unique_writes``.
+       level: ``perf_read_isolation`` and ``perf_unique_writes``. The
+       reader of ``token_buckets`` still grows past 25% on some seeds,
+       because it gets one turn in three while both floods are backlogged,
+       and that test stays a known failure.
 
 Review of the SGL addressing plan
 ---------------------------------

@@ -123,8 +123,18 @@ an AXI error on any beat of a task turns its response into Data Transfer Error.
 The write engine reads lines from the buffer, shifts them to the host lanes and sets the
 strobes. A buffer read is issued only when the W FIFO has room for its line, because
 read data cannot be held back. It streams one task at a time, taken from the task
-queue, and keeps up to 16 tasks waiting for write responses. The response of a DmaToHost or DmaZeroHost follows
-the B of its last burst. W beats can run ahead of their AW.
+queue, and keeps up to 16 tasks waiting for write responses. The response of a
+DmaToHost or DmaZeroHost follows the B of its last burst. W beats can run ahead of
+their AW.
+
+Once every buffer read of a task is issued, the engine takes the next task and
+starts its buffer reads while the last lines of the current one are still on their
+way, so beats of back-to-back tasks follow each other with a gap of one cycle. The
+beat side keeps the next task's shape (offset, length, line and beat counts) until it
+has finished the current task. Two cases wait instead. A task whose last beat is a
+flush beat (data that ends past its last buffer line's host beat) needs a cycle
+without a line, so the next task's reads start only after it. Zeros are made at
+issue rather than read, so a DmaZeroHost starts only when the beat side is free.
 
 Admin moves (admin_dma) take the reserved buffer and the firmware's PRP1 and PRP2, one at
 a time, and answer on admin_dma_rsp.
@@ -150,19 +160,19 @@ four buffer reads of its current task left to issue. So the follower is
 chosen only in the last few cycles of the current task, and a task that
 arrives earlier still gets its turn. A pick takes three cycles (grant, RAM
 read, output register), which overlaps the tail of the current task, so the
-stream has no longer gaps than before. The read and write sides share the
+queue adds no gap to the stream. The read and write sides share the
 RAMs' read ports and alternate when both pick in one cycle.
 
 This gives the bound of the interface specification. Say namespace B's task
 reaches the head of its queue while k other namespaces have tasks of the same
 direction queued. Before it starts, at most k + 3 tasks of other namespaces start: one
 of each of the k namespaces in the round robin, and up to three that were on
-their way already. For writes these are the task in the engine, the follower
-already chosen and a task of one sector whose beats all still wait in the W
-FIFO. For reads they are the task sending its read addresses and the one
-chosen to follow it. A PRP task streams at most 65 beats (4 KiB at a dword
-offset), and the engine leaves a few cycles between tasks, so we budget 75
-cycles per task. For example, with one namespace flooding DmaZeroHost tasks
+their way already. For writes these are the tasks in the engine (one forming beats and
+one whose buffer reads have started, or a task of one sector whose beats all
+still wait in the W FIFO) and the follower already chosen. For reads they are
+the task sending its read addresses and the one chosen to follow it. A PRP
+task streams at most 65 beats (4 KiB at a dword offset), and the engine leaves
+at most a few cycles between tasks, so we budget 75 cycles per task. For example, with one namespace flooding DmaZeroHost tasks
 and the host taking a beat every cycle, B's DmaToHost starts after at most 4
 of the flood's tasks, about 300 cycles after it was queued, however long the
 flood's queue is. For reads the same count holds for the read addresses,
@@ -353,11 +363,28 @@ ns_mixed        random commands of six namespaces with some namespaces much busi
 
 Every test also checks buffer ownership (no buffer handed out while held, with random
 BufHold and BufRelease) and that dma_idle is high at the end. Every line of
-``tests.txt`` (20 runs) passes in Verilator and in the simulator. The throughput test
+``tests.txt`` (27 runs) passes in Verilator and in the simulator. The throughput test
 measures 63.1 bytes per cycle over 1.5 MiB of host reads (24,576 lines in 24,912
-cycles) and fails below 60. It also reports the host write stream of 48 reads of the
-same size, which reached 60.2 bytes per cycle because the write engine pauses for a few
-cycles between tasks.
+cycles) and fails below 60. The host write stream of 48 reads of the same size
+reaches 63.0 bytes per cycle (24,576 beats in 24,959 cycles) and fails below 60.2.
+
+The namespace tests count, for each task, the starts of other namespaces'
+tasks of the same direction from the cycle the task reaches the head of its
+namespace's queue, which the testbench sees inside the unit. They fail when
+that count exceeds one per other namespace plus three. The directed tests
+also fail when namespace 1 waits longer than 4 tasks of 75 cycles plus 40.
+
+==============  =============  =================================================
+Test            Tasks ahead    Cycles from queued (from request)
+==============  =============  =================================================
+ns_writes       0              40 (42)
+ns_zero         0              29 (31)
+ns_reads        1              125 (127), host taking an address every 32 cycles
+==============  =============  =================================================
+
+Both simulators give these figures, on both seeds of each test. In
+``ns_mixed`` no task saw more than one start beyond one per other namespace
+(seeds 1 and 2, both simulators).
 
 The same testbench is built with ``Sgl`` = 1 as ``dv/unit/prp_dma_sgl``, which
 runs the PRP tests again, some of them mixed with SGL commands, and these:
