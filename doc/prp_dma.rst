@@ -150,7 +150,11 @@ namespace of every tag is noted at task creation in a small RAM that the
 resolver reads together with the task record. The descriptor is stored in a RAM indexed by tag, and the links in a second RAM
 of one tag per tag, so a list costs only its head and tail registers. A task
 has at most one DMA request at a time, so the RAMs never fill. An admin move
-waits in a register of its own and takes its turn like a 33rd namespace.
+waits in a register of its own and takes its turn like a 33rd namespace. The
+descriptor RAM (one 178-bit entry per tag) takes six 128 x 64 register-file
+macros in the full configuration and three 64 x 64 ones in the layout
+configuration, where the unit with SGL then holds 50 macros. The link RAM and
+the namespace table stay in flops.
 
 Each engine has one output register in front of it. For reads the queue
 fills it whenever it is empty, picking the next namespace in round robin
