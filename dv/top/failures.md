@@ -63,11 +63,11 @@ both buckets to their bursts.
 
 The specification bounds a task's wait behind other namespaces (Requests that
 meet, Queues and resources) and the block meets that bound in the unit tests
-(prp_dma ``ns_writes``, ``ns_zero``, ``ns_reads``, ``ns_mixed``). The test's
+(prp_dma `ns_writes`, `ns_zero`, `ns_reads`, `ns_mixed`). The test's
 25% borrows the read-isolation target, which is stated for a flood of unique
 writes and is met (perf_read_isolation, 3.6% in Verilator). With the floods'
-bunches served fairly, the reader's p99 still grows past 25% on two seeds in
-each simulator.
+bunches served fairly, the reader's p99 still grows past 25% on four seeds in
+the simulator and two in Verilator.
 
 ## sgl_dsm_split_ranges
 
