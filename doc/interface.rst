@@ -774,6 +774,19 @@ Queues and resources
   written.
 - A namespace whose floor of slots, tags or buffers is unused never waits
   behind another namespace for them.
+- Host data moves of one namespace keep the order of their DMA requests, and
+  the order between namespaces is free. DMA requests are resolved in arrival
+  order, and a request waits there only while PRP list entries of its own or
+  of earlier requests are read. The resolved PRP tasks of each direction (host
+  writes of a Read's data or of zeros, and host reads of a Write's data) are
+  then started one at a time in round robin over the namespaces that have
+  tasks of that direction waiting. A write task starts with its first W beat
+  and a read task with its first read address. Once a task is resolved and
+  the earlier tasks of its namespace in the same direction have started, it
+  waits for at most one task of every other namespace with tasks of that
+  direction waiting, plus at most three tasks already on their way. With SGL
+  built, the write bursts of PRP and SGL tasks alternate whenever both are
+  waiting, so a burst waits for at most one burst of the other kind.
 - A command of a namespace whose slot floor and shared cap are both 0, or of
   an unknown namespace, takes a slot of the shared pool outside every
   namespace cap and completes at once with its error status. In the first

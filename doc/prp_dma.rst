@@ -17,6 +17,7 @@ cbg_prp_split_task     task and split FIFOs, task records, SGL walk starts, pref
                        offers and cursors
 cbg_prp_ranges         DSM range list check and single-range reads
 cbg_prp_resolve        task records, PRP list reads, page pieces of a DMA request
+cbg_prp_task_queue     resolved tasks queued per namespace, round robin to the engines
 cbg_prp_host_read      host reads into buffer lines, up to 64 tasks in flight
 cbg_prp_host_write     buffer lines (or zeros) out to the host, write responses
 =====================  ================================================================
@@ -122,12 +123,70 @@ an AXI error on any beat of a task turns its response into Data Transfer Error.
 
 The write engine reads lines from the buffer, shifts them to the host lanes and sets the
 strobes. A buffer read is issued only when the W FIFO has room for its line, because
-read data cannot be held back. It streams one task at a time and keeps up to 16 tasks
-waiting for write responses. The response of a DmaToHost or DmaZeroHost follows the B
-of its last burst. W beats can run ahead of their AW.
+read data cannot be held back. It streams one task at a time, taken from the task
+queue, and keeps up to 16 tasks waiting for write responses. The response of a
+DmaToHost or DmaZeroHost follows the B of its last burst. W beats can run ahead of
+their AW.
+
+Once every buffer read of a task is issued, the engine takes the next task and
+starts its buffer reads while the last lines of the current one are still on their
+way, so beats of back-to-back tasks follow each other with a gap of one cycle. The
+beat side keeps the next task's shape (offset, length, line and beat counts) until it
+has finished the current task. Two cases wait instead. A task whose last beat is a
+flush beat (data that ends past its last buffer line's host beat) needs a cycle
+without a line, so the next task's reads start only after it. Zeros are made at
+issue rather than read, so a DmaZeroHost starts only when the beat side is free.
 
 Admin moves (admin_dma) take the reserved buffer and the firmware's PRP1 and PRP2, one at
 a time, and answer on admin_dma_rsp.
+
+Namespace queues
+~~~~~~~~~~~~~~~~
+
+The resolver takes DMA requests in arrival order, one every two or three
+cycles when no list entry is needed, and never waits for a data engine. Each
+resolved task (its descriptor of one or two host pieces) goes into the task
+queue, which keeps one linked list per namespace and direction. The
+namespace of every tag is noted at task creation in a small RAM that the
+resolver reads together with the task record. The descriptor is stored in a RAM indexed by tag, and the links in a second RAM
+of one tag per tag, so a list costs only its head and tail registers. A task
+has at most one DMA request at a time, so the RAMs never fill. An admin move
+waits in a register of its own and takes its turn like a 33rd namespace. The
+descriptor RAM (one 178-bit entry per tag) takes six 128 x 64 register-file
+macros in the full configuration and three 64 x 64 ones in the layout
+configuration, where the unit with SGL then holds 50 macros. The link RAM and
+the namespace table stay in flops.
+
+Each engine has one output register in front of it. For reads the queue
+fills it whenever it is empty, picking the next namespace in round robin
+among those with a read waiting. For writes it waits until the write engine
+asks for its next task, which the engine does when it is idle or has at most
+four buffer reads of its current task left to issue. So the follower is
+chosen only in the last few cycles of the current task, and a task that
+arrives earlier still gets its turn. A pick takes three cycles (grant, RAM
+read, output register), which overlaps the tail of the current task, so the
+queue adds no gap to the stream. The read and write sides share the
+RAMs' read ports and alternate when both pick in one cycle.
+
+This gives the bound of the interface specification. Say namespace B's task
+reaches the head of its queue while k other namespaces have tasks of the same
+direction queued. Before it starts, at most k + 3 tasks of other namespaces start: one
+of each of the k namespaces in the round robin, and up to three that were on
+their way already. For writes these are the tasks in the engine (one forming beats and
+one whose buffer reads have started, or a task of one sector whose beats all
+still wait in the W FIFO) and the follower already chosen. For reads they are
+the task sending its read addresses and the one chosen to follow it. A PRP
+task streams at most 65 beats (4 KiB at a dword offset), and the engine leaves
+at most a few cycles between tasks, so we budget 75 cycles per task. For example, with one namespace flooding DmaZeroHost tasks
+and the host taking a beat every cycle, B's DmaToHost starts after at most 4
+of the flood's tasks, about 300 cycles after it was queued, however long the
+flood's queue is. For reads the same count holds for the read addresses,
+and the time depends on how fast the host takes them.
+
+The resolver itself still runs in arrival order. A request whose pages need
+list entries holds the requests behind it only while the first-page slots
+are all busy or the chain walker is busy, which depends on host read latency
+and not on how much data other namespaces have queued.
 
 SGL addressing
 --------------
@@ -309,7 +368,12 @@ order they finish.
 
 The write merge takes bursts from the PRP and the SGL write engines in round
 robin and records the order of their write data when it first offers the
-address, so write data never waits for the host's AWREADY.
+address, so write data never waits for the host's AWREADY. Whenever both
+engines have a burst waiting they alternate, so a PRP task of 4 KiB (at most
+two bursts) waits at the merge for at most two SGL bursts, and each SGL
+burst for at most one PRP burst. The SGL engine itself goes round its
+contexts burst by burst, and a namespace holds at most four of the eight
+contexts.
 
 =================  ============================================================
 AXI IDs            Use when SGL is built
@@ -359,15 +423,41 @@ chunk_buf       prp_shapes traffic with random reads and writes on the other buf
                 ports, checking data, read latency and buf_nonzero
 reset           three resets in mid-traffic, each followed by an admin move offered in
                 the first cycle after reset and a new batch of random commands
+ns_writes       namespace 0 has 32 DmaToHost tasks queued when namespace 1 asks for
+                one, which must start within 3 of namespace 0's tasks and the
+                cycles of the bound
+ns_zero         the same with namespace 0's tasks as DmaZeroHost
+ns_reads        the same for DmaToBuffer, with the host taking a read address only
+                every 32 cycles so that namespace 0's reads queue, counted in read
+                addresses of namespace 0 ahead of namespace 1's
+ns_mixed        random commands of six namespaces with some namespaces much busier
+                than others, checking every byte and the bound for every task
 ==============  =======================================================================
 
 Every test also checks buffer ownership (no buffer handed out while held, with random
 BufHold and BufRelease) and that dma_idle is high at the end. Every line of
-``tests.txt`` (20 runs) passes in Verilator and in the simulator. The throughput test
+``tests.txt`` (27 runs) passes in Verilator and in the simulator. The throughput test
 measures 63.1 bytes per cycle over 1.5 MiB of host reads (24,576 lines in 24,912
-cycles) and fails below 60. It also reports the host write stream of 48 reads of the
-same size, which reached 60.2 bytes per cycle because the write engine pauses for a few
-cycles between tasks.
+cycles) and fails below 60. The host write stream of 48 reads of the same size
+reaches 63.0 bytes per cycle (24,576 beats in 24,959 cycles) and fails below 60.2.
+
+The namespace tests count, for each task, the starts of other namespaces'
+tasks of the same direction from the cycle the task reaches the head of its
+namespace's queue, which the testbench sees inside the unit. They fail when
+that count exceeds one per other namespace plus three. The directed tests
+also fail when namespace 1 waits longer than 4 tasks of 75 cycles plus 40.
+
+==============  =============  =================================================
+Test            Tasks ahead    Cycles from queued (from request)
+==============  =============  =================================================
+ns_writes       0              40 (42)
+ns_zero         0              29 (31)
+ns_reads        1              125 (127), host taking an address every 32 cycles
+==============  =============  =================================================
+
+Both simulators give these figures, on both seeds of each test. In
+``ns_mixed`` no task saw more than one start beyond one per other namespace
+(seeds 1 and 2, both simulators).
 
 The same testbench is built with ``Sgl`` = 1 as ``dv/unit/prp_dma_sgl``, which
 runs the PRP tests again, some of them mixed with SGL commands, and these:
