@@ -86,6 +86,7 @@ def main():
     parser.add_argument("--build", default="build/mutants/equiv")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--depth", type=int, default=2, help="induction depth of every partition")
     args = parser.parse_args()
 
     root = Path(".").resolve()
@@ -154,7 +155,7 @@ def main():
     config.write_text(
         f"[gold]\n{script(root)}\n[gate]\n{script(gate)}\n"
         "[partition *]\n" + "".join(f"amend {signal}\n" for signal in amended) +
-        "\n[strategy sby]\nuse sby\nengine smtbmc bitwuzla\ndepth 2\n"
+        f"\n[strategy sby]\nuse sby\nengine smtbmc bitwuzla\ndepth {args.depth}\n"
     )
     output = work / "eqy"
     if output.exists():
