@@ -426,7 +426,8 @@ some of its eight sectors.
        Every range is checked against the namespace size before any chunk is
        changed, and one range past the end fails the whole command with LBA
        Out of Range and no effect. Reading the range list never holds up task
-       creation in other namespaces.
+       creation in other namespaces. A list given by an SGL is read whole
+       before the check (see `Dataset Management over SGL`_).
    * - Flush
      - Completes after every write completed before the Flush was fetched is
        durable in flash.
@@ -558,13 +559,8 @@ affected, and firmware's admin data moves keep using PRPs.
 
    * - Command
      - PSDT
-   * - Read, Write
+   * - Read, Write, Dataset Management
      - 00b PRPs, 01b and 10b SGL. 11b fails with Invalid Field in Command.
-   * - Dataset Management
-     - 00b PRPs. 01b and 10b pass the checks of SGL1 at fetch, and the
-       command then completes with Invalid Field in Command and no effect,
-       because range lists over SGL are not built in this revision. 11b
-       fails with Invalid Field in Command.
    * - Flush, Write Zeroes
      - 00b, 01b and 10b are accepted and DPTR is ignored. 11b fails with
        Invalid Field in Command.
@@ -673,7 +669,8 @@ depends on where it is found.
   list the host changed.
 
 So an error past SGL1 can leave part of a write in place, just as a host error
-on a PRP list can.
+on a PRP list can. A Dataset Management range list is the exception, because
+it is read whole before any task exists (see `Dataset Management over SGL`_).
 
 The walk at task creation reads at most floor(T / 2) + 16 descriptors for a
 transfer of T bytes, and the walk of one task at data time at most 2,064.
@@ -687,9 +684,9 @@ List reads
 
 List reads are whole, aligned 64-byte beats, so a read can cover up to 48
 bytes before a segment's first descriptor or after its last one. The block
-uses only the descriptors of the segment. A list is read at least twice, once
-at task creation (unless the command has one chunk) and once per task at data
-time.
+uses only the descriptors of the segment. The list of a Read or Write is read
+at least twice, once at task creation (unless the command has one chunk) and
+once per task at data time. A Dataset Management range list is read once.
 
 A command's CQE is written only after every list read issued for the command
 has returned, because the host may free the list once it sees the CQE. List
@@ -699,7 +696,57 @@ When the host changes a list while its command is in flight, the data moved for
 that command, in its own host pieces and its own chunks, is undefined, and the
 command may fail with one of the statuses above. It never hangs, and no other
 command's data or host memory outside the pieces named by either version of the
-list is touched.
+list is touched. A Dataset Management command over SGL deallocates the ranges
+as it read them, and a range changed during that read can mix bytes of both
+versions.
+
+Dataset Management over SGL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A Dataset Management command with the deallocate attribute and PSDT 01b or
+10b has its whole range list, (NR + 1) times 16 bytes, read from the host
+before any of its ranges is checked or any chunk changes. The list may be
+laid over Data Blocks, Segments and a Last Segment in any way the descriptor
+rules allow, and a range may be split across Data Blocks at any dword. The
+descriptors are read as for one task at data time, so the bound is 2,064
+descriptors.
+
+The command then behaves as over PRPs. Every range is checked against the
+namespace size, one range past the end fails the command with LBA Out of
+Range, and otherwise each whole chunk of every range becomes unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Found while the list is read or checked
+     - Outcome
+   * - A descriptor rule broken, the bound reached, or the list shorter
+       than the ranges
+     - The status of that rule (see `Descriptors`_), no effect
+   * - Host AXI error response on a descriptor read or on the range bytes
+     - Data Transfer Error, no effect
+   * - A range past the end of the namespace (and no error above)
+     - LBA Out of Range, no effect
+
+Since the ranges are checked only after the list has been read whole, a list
+error wins over a range past the end, and a descriptor error wins over an AXI
+error on range bytes before it. Each of these outcomes has no effect at
+all, because no task has been created when they are found. Every read of the
+list, descriptors and range bytes alike, has returned before the command's
+CQE is written.
+
+While its list is held, the command takes one chunk buffer of its namespace,
+counted against the namespace's buffer floor and the shared pool like a
+write's. The buffer is taken when the command reaches the head of its
+namespace's queue and returned when the command's last range has been used
+or it ends with an error. A namespace that has no buffer to give waits, as it
+does for a write. A slow list holds up only its own namespace's commands.
+Commands of other namespaces, their Dataset Management commands over PRPs or
+SGLs included, go on.
+
+Without the deallocate attribute the command reads no list and completes
+with success, exactly as over PRPs.
 
 Firmware reports SGL support in the SGLS field of Identify Controller with the
 value given in the register header (see the register document).

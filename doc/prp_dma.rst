@@ -153,6 +153,8 @@ cbg_sgl_resolve        walk at DMA time, task contexts with piece FIFOs
 cbg_sgl_host_read      host pieces into buffer lines, one read ID per context
 cbg_sgl_host_write     buffer lines (or zeros) out to host pieces, Bit Buckets skipped
 cbg_prp_write_merge    PRP and SGL write engines onto the one host write channel
+cbg_prp_dsm_move       Dataset Management range lists over SGL, moved into a chunk
+                       buffer, checked and read from there
 cbg_prp_dma_sgl        the blocks above wired together, with the chunk buffer and host
                        write ports they share with the PRP engines
 =====================  ================================================================
@@ -250,6 +252,78 @@ reads 88 to 95     resolver list reads, one per context
 reads 96 to 103    SGL task data, one per context
 writes 16 to 23    SGL task data, one per context
 =================  ============================================================
+
+Dataset Management over SGL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The PRP checker reads a range list straight from the host, and its beat
+parser needs every range inside one or two known beats. An SGL list can split
+a range over Data Blocks of 4 bytes in different segments, so we first move
+the whole list into a chunk buffer with an ordinary SGL DMA, and the checker
+and the range reads of task creation then work on buffer lines, where range i
+is always bytes 16i to 16i+15 of line i/4. cbg_prp_dsm_move does this inside
+cbg_prp_split_lists. A DSM without the deallocate attribute reads no list,
+and PRP lists keep the path above.
+
+A DSM with deallocate and an SGL is flagged in the queue entry when it is
+pushed. At the head of its queue it is launched in a cycle without a pick,
+like a PRP check, but only while buf_ns_ok is set for its namespace and no
+other move is being started. The next cycle the command comes out of the queue
+RAM into the move's start register, and the move takes a buffer for the
+namespace on the splitter's allocation port in a cycle in which the splitter
+allocates nothing. If buf_ns_ok has fallen meanwhile, the start register is
+given up and the namespace is launched again later, so the start register is
+never held for a namespace without buffers.
+
+The move is an SGL request with op ``DmaListToBuffer``, the namespace in the
+tag field, length 16(NR + 1), first line 0 and SGL1 as its cursor, exactly
+like the first task of a command. It reaches the resolver through a round
+robin with the SGL requests of cbg_prp_resolve. The resolver's waiting store
+has one entry per tag plus one per namespace for moves, so a move waits in its
+own namespace's queue and takes a context under the same rules as any SGL
+task. Its list is read on the context's IDs and its pieces go to the SGL read
+engine like DmaToBuffer pieces, and a Bit Bucket fails as it does in a write.
+The read engine writes the last line even when the list ends inside it, and
+the bytes past the list in that line are undefined. Its answer is steered to
+cbg_prp_dsm_move instead of the DMA response, by a flag per context that
+records the op of the context's pieces. The resolver holds the last piece
+until the context's list reads have returned and the read engine answers
+after the last beat, so every host read of the list has returned when the
+move is answered.
+
+A failed move sets the namespace's list status to the move's status, so the
+splitter ends the DSM with no task. A good move waits for the buffer check,
+which serves one namespace at a time in round robin. It reads lines 0 to
+ceil((NR + 1) / 4) - 1 of the buffer on the DMA unit's chunk buffer read
+port, which it shares in round robin with the PRP and SGL write engines, and
+compares every range's end with the namespace size in three stages (extract,
+add, compare), four ranges per line. The check never waits on host memory. A
+list of 256 ranges is checked in about 64 cycles plus the buffer's read
+latency, if the write engines leave the port free.
+
+Task creation then asks for one range at a time as for a PRP list, and the
+move reads its line from the buffer into the namespace's range slot in
+cbg_prp_ranges. A buffer read cannot fail, so the creation pass of an SGL list
+never ends with Data Transfer Error. When the DSM leaves the splitter (after
+its last range was used, or at once after a failed move or check), the move
+returns the buffer with a BufRelease on the DMA unit's own release port.
+cbg_top passes it to the chunk buffer in a cycle in which cbg_inflight sends
+no buffer reference. cbg_inflight sends one reference for each reader of a
+buffer that has been filled or read line by line, so such cycles come often.
+
+=================  ============================================================
+Port               Use
+=================  ============================================================
+buf_ref_valid      the DMA unit returns a range-list buffer
+buf_ref_ready      cbg_top takes it, in a cycle with no reference of the
+                   sequencer
+buf_ref            buffer id and BufRelease
+=================  ============================================================
+
+The move keeps per namespace the buffer id, the range count, three flags
+(started, moved, checked) and the list status, and one start register for
+the command being started. Without SGL none of it is built and buf_ref_valid
+stays low.
 
 Reset
 -----
