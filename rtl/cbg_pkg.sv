@@ -476,11 +476,14 @@ package cbg_pkg;
   // Servers of the sequencer
   // ---------------------------------------------------------------------------
 
-  // cbg_prp_dma: host data in and out of a task's buffer
+  // cbg_prp_dma: host data in and out of a task's buffer. DmaListToBuffer
+  // moves a Dataset Management range list over SGL and is never requested by
+  // the sequencer.
   typedef enum logic [1:0] {
-    DmaToBuffer = 2'd0,
-    DmaToHost   = 2'd1,
-    DmaZeroHost = 2'd2
+    DmaToBuffer     = 2'd0,
+    DmaToHost       = 2'd1,
+    DmaZeroHost     = 2'd2,
+    DmaListToBuffer = 2'd3
   } dma_op_e;
 
   typedef struct packed {

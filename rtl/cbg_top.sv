@@ -265,6 +265,11 @@ module cbg_top
 
   logic buf_ref_valid;
   buf_ref_t buf_ref;
+  logic seq_buf_ref_valid;
+  buf_ref_t seq_buf_ref;
+  logic dma_buf_ref_valid;
+  logic dma_buf_ref_ready;
+  buf_ref_t dma_buf_ref;
   logic [Cfg.NumBufs-1:0] buf_nonzero;
 
   logic dma_req_valid;
@@ -563,7 +568,8 @@ module cbg_top
       .cb_rd_rsp_t(cb_rd_rsp_t),
       .cb_wr_req_t(cb_wr_req_t),
       .admin_dma_req_t(admin_dma_req_t),
-      .admin_dma_rsp_t(admin_dma_rsp_t)
+      .admin_dma_rsp_t(admin_dma_rsp_t),
+      .buf_ref_t(buf_ref_t)
   ) u_prp_dma (
       .clk(clk),
       .rst_n(rst_n),
@@ -623,8 +629,17 @@ module cbg_top
       .admin_dma_req(admin_dma_req),
       .admin_dma_rsp_valid(admin_dma_rsp_valid),
       .admin_dma_rsp(admin_dma_rsp),
+      .buf_ref_valid(dma_buf_ref_valid),
+      .buf_ref_ready(dma_buf_ref_ready),
+      .buf_ref(dma_buf_ref),
       .dma_idle(dma_idle)
   );
+
+  // Buffer references: the sequencer's, and in a cycle without one the DMA
+  // unit's return of a range-list buffer
+  assign buf_ref_valid = seq_buf_ref_valid || dma_buf_ref_valid;
+  assign buf_ref = seq_buf_ref_valid ? seq_buf_ref : dma_buf_ref;
+  assign dma_buf_ref_ready = !seq_buf_ref_valid;
 
   cbg_chunk_buf #(
       .Cfg(Cfg),
@@ -741,8 +756,8 @@ module cbg_top
       .be_rsp_valid(be_rsp_valid),
       .be_rsp_ready(be_rsp_ready),
       .be_rsp(be_rsp),
-      .buf_ref_valid(buf_ref_valid),
-      .buf_ref(buf_ref),
+      .buf_ref_valid(seq_buf_ref_valid),
+      .buf_ref(seq_buf_ref),
       .buf_nonzero(buf_nonzero),
       .task_done_valid(task_done_valid),
       .task_done_ready(task_done_ready),

@@ -5,7 +5,8 @@
 // engines move. Admin data moves share the same engines. With SGL built, an
 // SGL task's record holds a cursor into its list instead, and the SGL blocks
 // walk the list at task creation and at DMA time and move its pieces beside
-// the PRP engines.
+// the PRP engines, and a deallocate's range list over SGL is moved into a
+// chunk buffer of its namespace, which is returned on the unit's own port.
 module cbg_prp_dma
   import cbg_pkg::*;
   import cbg_sgl_pkg::*;
@@ -25,7 +26,8 @@ module cbg_prp_dma
     parameter type cb_rd_rsp_t = cbg_pkg::cb_rd_rsp_t,
     parameter type cb_wr_req_t = cbg_pkg::cb_wr_req_t,
     parameter type admin_dma_req_t = cbg_pkg::admin_dma_req_t,
-    parameter type admin_dma_rsp_t = cbg_pkg::admin_dma_rsp_t
+    parameter type admin_dma_rsp_t = cbg_pkg::admin_dma_rsp_t,
+    parameter type buf_ref_t = cbg_pkg::buf_ref_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -88,6 +90,9 @@ module cbg_prp_dma
     input admin_dma_req_t admin_dma_req,
     output logic admin_dma_rsp_valid,
     output admin_dma_rsp_t admin_dma_rsp,
+    output logic buf_ref_valid,
+    input logic buf_ref_ready,
+    output buf_ref_t buf_ref,
     output logic dma_idle
 );
 
@@ -210,6 +215,21 @@ module cbg_prp_dma
   logic            [          Cfg.NumNs-1:0] walk_entry_avail;
   sgl_walk_entry_t                           walk_entry_rd_data;
   logic                                      sgl_req_ready;
+
+  // Range-list moves, between the splitter and the SGL blocks, read only
+  // with Cfg.Sgl set
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      list_req_valid;
+  sgl_req_t                                  list_req;
+  logic                                      list_done_ready;
+  logic                                      list_cb_rd_valid;
+  cb_rd_req_t                                list_cb_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                      list_req_ready;
+  logic                                      list_done_valid;
+  sgl_done_t                                 list_done;
+  logic                                      list_cb_rd_ready;
+  logic                                      list_cb_rsp_valid;
   logic                                      to_sgl;
   logic                                      to_sgl_data;
   logic                                      sgl_data_r_ready;
@@ -232,6 +252,9 @@ module cbg_prp_dma
       .task_new_t  (task_new_t),
       .haxi_ar_t   (haxi_ar_t),
       .haxi_r_t    (haxi_r_t),
+      .cb_rd_req_t (cb_rd_req_t),
+      .cb_rd_rsp_t (cb_rd_rsp_t),
+      .buf_ref_t   (buf_ref_t),
       .RecordWidth (RecordWidth),
       .RangeReadId (RangeReadId),
       .RangeCheckId(RangeCheckId)
@@ -276,6 +299,20 @@ module cbg_prp_dma
       .walk_start_ready  (walk_start_ready),
       .walk_entry_avail  (walk_entry_avail),
       .walk_entry_rd_data(walk_entry_rd_data),
+      .list_req_valid    (list_req_valid),
+      .list_req_ready    (list_req_ready),
+      .list_req          (list_req),
+      .list_done_valid   (list_done_valid),
+      .list_done_ready   (list_done_ready),
+      .list_done         (list_done),
+      .list_cb_rd_valid  (list_cb_rd_valid),
+      .list_cb_rd_ready  (list_cb_rd_ready),
+      .list_cb_rd        (list_cb_rd),
+      .list_cb_rsp_valid (list_cb_rsp_valid),
+      .list_cb_rsp       (cb_rd_rsp),
+      .buf_ref_valid     (buf_ref_valid),
+      .buf_ref_ready     (buf_ref_ready),
+      .buf_ref           (buf_ref),
       .idle              (split_idle)
   );
 
@@ -432,6 +469,16 @@ module cbg_prp_dma
         .sgl_req_valid      (sgl_req_valid),
         .sgl_req_ready      (sgl_req_ready),
         .sgl_req            (sgl_req),
+        .list_req_valid     (list_req_valid),
+        .list_req_ready     (list_req_ready),
+        .list_req           (list_req),
+        .list_done_valid    (list_done_valid),
+        .list_done_ready    (list_done_ready),
+        .list_done          (list_done),
+        .list_cb_rd_valid   (list_cb_rd_valid),
+        .list_cb_rd_ready   (list_cb_rd_ready),
+        .list_cb_rd         (list_cb_rd),
+        .list_cb_rsp_valid  (list_cb_rsp_valid),
         .walk_ar_valid      (walk_ar_valid),
         .walk_ar_ready      (ar_gnt[3] && host_ar_ready),
         .walk_ar            (walk_ar),
@@ -504,6 +551,11 @@ module cbg_prp_dma
     assign walk_entry_avail    = '0;
     assign walk_entry_rd_data  = '0;
     assign sgl_req_ready       = 1'b0;
+    assign list_req_ready      = 1'b0;
+    assign list_done_valid     = 1'b0;
+    assign list_done           = '0;
+    assign list_cb_rd_ready    = 1'b0;
+    assign list_cb_rsp_valid   = 1'b0;
     assign to_sgl              = 1'b0;
     assign to_sgl_data         = 1'b0;
     assign sgl_data_r_ready    = 1'b0;

@@ -2,7 +2,9 @@
 // walks a task's list at DMA time, and the SGL read and write engines that
 // move its pieces. The chunk buffer ports and the host write port are shared
 // with the PRP engines here, and the three host read sources of the SGL blocks
-// go out to the unit's read address arbiter.
+// go out to the unit's read address arbiter. Range-list moves of Dataset
+// Management commands join the task requests here, and their answers and
+// buffer reads are steered back to the splitter.
 module cbg_prp_dma_sgl
   import cbg_pkg::*;
   import cbg_sgl_pkg::*;
@@ -40,6 +42,18 @@ module cbg_prp_dma_sgl
     input  logic     sgl_req_valid,
     output logic     sgl_req_ready,
     input  sgl_req_t sgl_req,
+
+    // Range-list moves
+    input  logic       list_req_valid,
+    output logic       list_req_ready,
+    input  sgl_req_t   list_req,
+    output logic       list_done_valid,
+    input  logic       list_done_ready,
+    output sgl_done_t  list_done,
+    input  logic       list_cb_rd_valid,
+    output logic       list_cb_rd_ready,
+    input  cb_rd_req_t list_cb_rd,
+    output logic       list_cb_rsp_valid,
 
     // Host read addresses
     output logic     walk_ar_valid,
@@ -112,17 +126,19 @@ module cbg_prp_dma_sgl
 );
 
   localparam int unsigned CbWriters = 2;
-  localparam int unsigned CbReaders = 2;
+  localparam int unsigned CbReaders = 3;
+  localparam int unsigned ReaderW = $clog2(CbReaders);
 
   logic                           walk_idle;
   logic                           to_walk;
   logic                           to_list;
   logic       [      SglCtxs-1:0] piece_valid;
+  logic       [      SglCtxs-1:0] host_piece_valid;
   logic       [      SglCtxs-1:0] read_piece_ready;
   logic       [      SglCtxs-1:0] write_piece_ready;
-  sgl_piece_t                     piece               [SglCtxs];
+  sgl_piece_t                     piece               [      SglCtxs];
   logic       [              1:0] release_valid;
-  sgl_ctx_t                       release_ctx         [      2];
+  sgl_ctx_t                       release_ctx         [            2];
   logic                           resolve_idle;
   logic                           sgl_cb_wr_valid;
   logic                           sgl_cb_wr_ready;
@@ -148,12 +164,30 @@ module cbg_prp_dma_sgl
   // Requesters are selected by the one-hot grant
   /* verilator lint_off UNUSEDSIGNAL */
   logic                           cb_wr_gnt_index;
-  logic                           cb_rd_gnt_index;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic       [      ReaderW-1:0] cb_rd_gnt_index;
   logic       [    CbReaders-1:0] cb_rd_gnt;
   logic                           cb_rd_gnt_valid;
   logic       [CbReadLatency-1:0] cb_rd_sent;
-  logic       [CbReadLatency-1:0] cb_rd_sgl;
+  logic       [      ReaderW-1:0] cb_rd_reader        [CbReadLatency];
+
+  // Requests into the resolver
+  logic       [              1:0] req_gnt;
+  logic                           req_gnt_valid;
+  // Requesters are selected by the one-hot grant
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           req_gnt_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           resolve_req_valid;
+  logic                           resolve_req_ready;
+  sgl_req_t                       resolve_req;
+
+  // Read engine answers, for a task or a range-list move
+  logic                           engine_done_valid;
+  logic                           engine_done_ready;
+  sgl_done_t                      engine_done;
+  logic       [      SglCtxs-1:0] ctx_list;
+  logic                           done_list;
 
   // Read data steering by ID range
   assign to_walk = r.id[HostIdW-2:0] - SglWalkFirstId[HostIdW-2:0] < (HostIdW - 1)'(SglWalkIds);
@@ -188,6 +222,34 @@ module cbg_prp_dma_sgl
       .idle         (walk_idle)
   );
 
+  // Task requests and range-list moves, registered into the resolver, which
+  // is ready in every cycle after reset
+  cbg_rr_arb #(
+      .Requesters(2)
+  ) u_req_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      ({list_req_valid, sgl_req_valid}),
+      .hold     (1'b0),
+      .accept   (resolve_req_ready),
+      .gnt_valid(req_gnt_valid),
+      .gnt      (req_gnt),
+      .gnt_index(req_gnt_index)
+  );
+
+  assign sgl_req_ready  = req_gnt[0] && resolve_req_ready;
+  assign list_req_ready = req_gnt[1] && resolve_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resolve_req_valid <= 1'b0;
+      resolve_req       <= '0;
+    end else begin
+      resolve_req_valid <= req_gnt_valid && resolve_req_ready;
+      resolve_req       <= req_gnt[1] ? list_req : sgl_req;
+    end
+  end
+
   // Host pieces of SGL tasks
   cbg_sgl_resolve #(
       .Cfg        (Cfg),
@@ -198,9 +260,9 @@ module cbg_prp_dma_sgl
   ) u_sgl_resolve (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req_valid    (sgl_req_valid),
-      .req_ready    (sgl_req_ready),
-      .req          (sgl_req),
+      .req_valid    (resolve_req_valid),
+      .req_ready    (resolve_req_ready),
+      .req          (resolve_req),
       .piece_valid  (piece_valid),
       .piece_ready  (read_piece_ready | write_piece_ready),
       .piece        (piece),
@@ -236,13 +298,37 @@ module cbg_prp_dma_sgl
       .cb_wr_valid(sgl_cb_wr_valid),
       .cb_wr_ready(sgl_cb_wr_ready),
       .cb_wr      (sgl_cb_wr),
-      .done_valid (read_done_valid),
-      .done_ready (read_done_ready),
-      .done       (read_done),
+      .done_valid (engine_done_valid),
+      .done_ready (engine_done_ready),
+      .done       (engine_done),
       .idle       (read_idle)
   );
 
-  // Buffer to host
+  // A context's pieces all carry its request's op, so the op of the last
+  // piece the read engine took tells a range-list move from a task
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_list <= '0;
+    end else begin
+      for (int c = 0; c < int'(SglCtxs); c++) begin
+        if (read_piece_ready[c]) ctx_list[c] <= piece[c].op == DmaListToBuffer;
+      end
+    end
+  end
+
+  assign done_list         = ctx_list[engine_done.ctx];
+  assign read_done_valid   = engine_done_valid && !done_list;
+  assign read_done         = engine_done;
+  assign list_done_valid   = engine_done_valid && done_list;
+  assign list_done         = engine_done;
+  assign engine_done_ready = done_list ? list_done_ready : read_done_ready;
+
+  // Buffer to host. Range-list pieces belong to the read engine alone, so
+  // the write engine never sees them offered.
+  for (genvar c = 0; c < int'(SglCtxs); c++) begin : g_host_pieces
+    assign host_piece_valid[c] = piece_valid[c] && piece[c].op != DmaListToBuffer;
+  end
+
   cbg_sgl_host_write #(
       .sgl_piece_t(sgl_piece_t),
       .sgl_done_t (sgl_done_t),
@@ -254,7 +340,7 @@ module cbg_prp_dma_sgl
   ) u_sgl_write (
       .clk            (clk),
       .rst_n          (rst_n),
-      .piece_valid    (piece_valid),
+      .piece_valid    (host_piece_valid),
       .piece_ready    (write_piece_ready),
       .piece          (piece),
       .aw_valid       (sgl_aw_valid),
@@ -278,8 +364,8 @@ module cbg_prp_dma_sgl
   );
 
   // Context release
-  assign release_valid  = {write_done_ready, read_done_ready};
-  assign release_ctx[0] = read_done.ctx;
+  assign release_valid  = {write_done_ready, engine_done_valid && engine_done_ready};
+  assign release_ctx[0] = engine_done.ctx;
   assign release_ctx[1] = write_done.ctx;
 
   // Host writes of both engines
@@ -346,7 +432,7 @@ module cbg_prp_dma_sgl
   ) u_cb_rd_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      ({sgl_cb_rd_valid, prp_cb_rd_valid}),
+      .req      ({list_cb_rd_valid, sgl_cb_rd_valid, prp_cb_rd_valid}),
       .hold     (1'b0),
       .accept   (cb_rd_ready),
       .gnt_valid(cb_rd_gnt_valid),
@@ -355,22 +441,27 @@ module cbg_prp_dma_sgl
   );
 
   assign cb_rd_valid = cb_rd_gnt_valid;
-  assign cb_rd = cb_rd_gnt[1] ? sgl_cb_rd : prp_cb_rd;
+  assign cb_rd = cb_rd_gnt[2] ? list_cb_rd : cb_rd_gnt[1] ? sgl_cb_rd : prp_cb_rd;
   assign prp_cb_rd_ready = cb_rd_gnt[0] && cb_rd_ready;
   assign sgl_cb_rd_ready = cb_rd_gnt[1] && cb_rd_ready;
+  assign list_cb_rd_ready = cb_rd_gnt[2] && cb_rd_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cb_rd_sent <= '0;
-      cb_rd_sgl  <= '0;
+      for (int stage = 0; stage < int'(CbReadLatency); stage++) cb_rd_reader[stage] <= '0;
     end else begin
       cb_rd_sent <= {cb_rd_sent[CbReadLatency-2:0], cb_rd_valid && cb_rd_ready};
-      cb_rd_sgl  <= {cb_rd_sgl[CbReadLatency-2:0], cb_rd_gnt[1]};
+      cb_rd_reader[0] <= cb_rd_gnt_index;
+      for (int stage = 1; stage < int'(CbReadLatency); stage++) begin
+        cb_rd_reader[stage] <= cb_rd_reader[stage-1];
+      end
     end
   end
 
-  assign prp_cb_rd_rsp_valid = cb_rd_rsp_valid && !cb_rd_sgl[CbReadLatency-1];
-  assign sgl_cb_rd_rsp_valid = cb_rd_rsp_valid && cb_rd_sgl[CbReadLatency-1];
+  assign prp_cb_rd_rsp_valid = cb_rd_rsp_valid && cb_rd_reader[CbReadLatency-1] == ReaderW'(0);
+  assign sgl_cb_rd_rsp_valid = cb_rd_rsp_valid && cb_rd_reader[CbReadLatency-1] == ReaderW'(1);
+  assign list_cb_rsp_valid = cb_rd_rsp_valid && cb_rd_reader[CbReadLatency-1] == ReaderW'(2);
 
   assign idle = walk_idle && resolve_idle && read_idle && write_idle && merge_idle &&
       cb_rd_sent == '0;
@@ -379,6 +470,18 @@ module cbg_prp_dma_sgl
   // Chunk buffer read responses
   assert property (@(posedge clk) disable iff (!rst_n) cb_rd_rsp_valid |-> cb_rd_sent[CbReadLatency-1])
   else $error("chunk buffer read response with no request");
+
+  // Resolver requests and range-list answers
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_req_valid |-> resolve_req_ready)
+  else $error("resolver request while the resolver is not ready");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_req_valid |-> list_req.op == DmaListToBuffer)
+  else $error("range-list move with another op");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sgl_req_valid |-> sgl_req.op != DmaListToBuffer)
+  else $error("task request with the range-list op");
+  assert property (@(posedge clk) disable iff (!rst_n) list_done_valid |-> list_done_ready)
+  else $error("range-list answer not taken at once");
 `endif
 
 endmodule

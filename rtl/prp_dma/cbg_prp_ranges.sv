@@ -3,7 +3,8 @@
 // per beat, before the splitter may create any task of the command. The
 // fetcher later reads single ranges for task creation into one range slot per
 // namespace. Neither engine ever waits on task creation, so a namespace's
-// list reads hold up no other namespace.
+// list reads hold up no other namespace. Ranges of a list over SGL are loaded
+// into the same slots from its chunk buffer.
 module cbg_prp_ranges
   import cbg_pkg::*;
 #(
@@ -39,6 +40,10 @@ module cbg_prp_ranges
     /* verilator lint_on UNUSEDSIGNAL */
     input logic clear_valid,
     input ns_t clear_ns,
+    input logic load_valid,
+    input ns_t load_ns,
+    input logic [63:0] load_slba,
+    input logic [31:0] load_length,
     output logic [Cfg.NumNs-1:0] range_valid,
     output logic [Cfg.NumNs-1:0] range_error,
     output logic [63:0] range_slba[Cfg.NumNs],
@@ -409,6 +414,12 @@ module cbg_prp_ranges
       end
     end else begin
       if (clear_valid) range_valid[clear_ns] <= 1'b0;
+      if (load_valid) begin
+        range_valid[load_ns]  <= 1'b1;
+        range_error[load_ns]  <= 1'b0;
+        range_length[load_ns] <= load_length;
+        range_slba[load_ns]   <= load_slba;
+      end
       if (ctx_pop) begin
         logic [2*LineW-1:0] window;
         window = ctx.two_beats ? {range_r.data, low_beat} : {{LineW{1'b0}}, range_r.data};
@@ -454,6 +465,8 @@ module cbg_prp_ranges
   else $error("range request queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) !chk_beat_in || chk_state != ChkIdle)
   else $error("list check beat while idle");
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_valid && ctx_pop && ctx.ns == load_ns))
+  else $error("range slot loaded from host and buffer at once");
   assert property (@(posedge clk) disable iff (!rst_n)
       range_ar_valid && !range_ar_ready |=> range_ar_valid && $stable(
       range_ar

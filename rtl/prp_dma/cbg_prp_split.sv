@@ -4,9 +4,9 @@
 // buffer. It creates one task per cycle and parks the command's progress when
 // its namespace runs out of resources while another namespace could go ahead.
 // A deallocate waits at its queue head until its whole range list has been
-// checked, and then parks whenever its next range has not been read yet. An
-// SGL task takes its cursor from the namespace's walk and parks while the
-// cursor has not arrived.
+// checked (an SGL list after it was moved into a chunk buffer), and then
+// parks whenever its next range has not been read yet. An SGL task takes its
+// cursor from the namespace's walk and parks while the cursor has not arrived.
 module cbg_prp_split
   import cbg_pkg::*;
 #(
@@ -19,6 +19,11 @@ module cbg_prp_split
     parameter type sgl_walk_start_t = cbg_sgl_pkg::sgl_walk_start_t,
     parameter type sgl_walk_entry_t = cbg_sgl_pkg::sgl_walk_entry_t,
     parameter type sgl_record_t = cbg_sgl_pkg::sgl_record_t,
+    parameter type sgl_req_t = cbg_sgl_pkg::sgl_req_t,
+    parameter type sgl_done_t = cbg_sgl_pkg::sgl_done_t,
+    parameter type cb_rd_req_t = cbg_pkg::cb_rd_req_t,
+    parameter type cb_rd_rsp_t = cbg_pkg::cb_rd_rsp_t,
+    parameter type buf_ref_t = cbg_pkg::buf_ref_t,
     parameter int unsigned QueueDepth = 8,
     // Commands the dispatcher of cbg_sq_fetch may still send after
     // cmd_ns_ready falls, because it samples the bit when it picks
@@ -73,6 +78,20 @@ module cbg_prp_split
     input logic [Cfg.NumNs-1:0] walk_entry_avail,
     input sgl_walk_entry_t walk_entry_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic list_req_valid,
+    input logic list_req_ready,
+    output sgl_req_t list_req,
+    input logic list_done_valid,
+    output logic list_done_ready,
+    input sgl_done_t list_done,
+    output logic list_cb_rd_valid,
+    input logic list_cb_rd_ready,
+    output cb_rd_req_t list_cb_rd,
+    input logic list_cb_rsp_valid,
+    input cb_rd_rsp_t list_cb_rsp,
+    output logic buf_ref_valid,
+    input logic buf_ref_ready,
+    output buf_ref_t buf_ref,
     output logic idle
 );
 
@@ -108,6 +127,7 @@ module cbg_prp_split
   logic         [        Entries-1:0] entry_buf;
   logic         [        Entries-1:0] entry_list;
   logic         [        Entries-1:0] entry_walk;
+  logic         [        Entries-1:0] entry_move;
   progress_t                          parked_lbas        [Cfg.NumNs];
   progress_t                          parked_tasks       [Cfg.NumNs];
 
@@ -170,6 +190,11 @@ module cbg_prp_split
   logic                               consume;
   logic                               lists_busy;
   logic                               list_needs_check;
+  logic                               list_needs_move;
+  logic         [      Cfg.NumNs-1:0] head_move;
+  logic                               split_alloc;
+  logic                               move_alloc_valid;
+  ns_t                                move_alloc_ns;
   logic         [               31:0] range_left;
 
   // SGL walks
@@ -208,6 +233,7 @@ module cbg_prp_split
       entry_buf    <= '0;
       entry_list   <= '0;
       entry_walk   <= '0;
+      entry_move   <= '0;
       cmd_ns_ready <= '0;
     end else begin
       for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
@@ -228,6 +254,7 @@ module cbg_prp_split
         }] <= cmd.kind == KindWrite || cmd.kind == KindRead || cmd.kind == KindZeroes;
         entry_list[{push_ns, tail[push_ns]}] <= list_needs_check;
         entry_walk[{push_ns, tail[push_ns]}] <= push_walk;
+        entry_move[{push_ns, tail[push_ns]}] <= list_needs_move;
       end
     end
   end
@@ -238,6 +265,7 @@ module cbg_prp_split
     list_end = {2'b0, cmd.prp1[PageBits-1:0]} + 14'({cmd.dsm_ranges, 4'd0}) + 14'd16;
     list_needs_check = cmd.kind == KindDealloc && cmd.deallocate && cmd.prp1[1:0] == '0 &&
         !(list_end > 14'd4096 && cmd.prp2[PageBits-1:0] != '0) && !(Cfg.Sgl != 0 && cmd.sgl);
+    list_needs_move = Cfg.Sgl != 0 && cmd.sgl && cmd.kind == KindDealloc && cmd.deallocate;
   end
 
   // An SGL read or write of more than one task walks its list
@@ -331,10 +359,12 @@ module cbg_prp_split
       task_ready && cursor_ready;
   assign grant = can_task;
 
+  // Range-list moves take a buffer only in cycles without a task's
   assign tag_alloc_valid = can_task;
   assign tag_alloc_ns = active.ns;
-  assign buf_alloc_valid = can_task && needs_buf;
-  assign buf_alloc_ns = active.ns;
+  assign split_alloc = can_task && needs_buf;
+  assign buf_alloc_valid = split_alloc || move_alloc_valid;
+  assign buf_alloc_ns = split_alloc ? active.ns : move_alloc_ns;
 
   assign record_valid = grant;
   assign record_tag = tag_alloc_tag;
@@ -344,6 +374,7 @@ module cbg_prp_split
     for (int ns = 0; ns < int'(Cfg.NumNs); ns++) begin
       queued[ns]    = count[ns] != '0;
       head_list[ns] = entry_list[{NsWidth'(ns), head[ns]}];
+      head_move[ns] = entry_move[{NsWidth'(ns), head[ns]}];
     end
   end
 
@@ -352,6 +383,11 @@ module cbg_prp_split
       .cmd_t       (cmd_t),
       .haxi_ar_t   (haxi_ar_t),
       .haxi_r_t    (haxi_r_t),
+      .sgl_req_t   (sgl_req_t),
+      .sgl_done_t  (sgl_done_t),
+      .cb_rd_req_t (cb_rd_req_t),
+      .cb_rd_rsp_t (cb_rd_rsp_t),
+      .buf_ref_t   (buf_ref_t),
       .RangeReadId (RangeReadId),
       .RangeCheckId(RangeCheckId)
   ) u_lists (
@@ -360,6 +396,7 @@ module cbg_prp_split
       .ns_cfg            (ns_cfg),
       .queued            (queued),
       .head_list         (head_list),
+      .head_move         (head_move),
       .list_ready        (list_ready),
       .pick              (pick),
       .check_launch      (check_launch),
@@ -384,6 +421,25 @@ module cbg_prp_split
       .range_ar          (range_ar),
       .range_r_valid     (range_r_valid),
       .range_r           (range_r),
+      .buf_ns_ok         (buf_ns_ok),
+      .alloc_busy        (split_alloc),
+      .alloc_id          (buf_alloc_id),
+      .list_req_ready    (list_req_ready),
+      .list_done_valid   (list_done_valid),
+      .list_done         (list_done),
+      .list_cb_rd_ready  (list_cb_rd_ready),
+      .list_cb_rsp_valid (list_cb_rsp_valid),
+      .list_cb_rsp       (list_cb_rsp),
+      .buf_ref_ready     (buf_ref_ready),
+      .move_alloc_valid  (move_alloc_valid),
+      .move_alloc_ns     (move_alloc_ns),
+      .list_req_valid    (list_req_valid),
+      .list_req          (list_req),
+      .list_done_ready   (list_done_ready),
+      .list_cb_rd_valid  (list_cb_rd_valid),
+      .list_cb_rd        (list_cb_rd),
+      .buf_ref_valid     (buf_ref_valid),
+      .buf_ref           (buf_ref),
       .busy              (lists_busy)
   );
 
@@ -515,15 +571,11 @@ module cbg_prp_split
           if (active.kind == KindFlush) begin
             remaining <= 32'd1;
             state     <= StRun;
-          end else if (is_range_cmd && active_sgl) begin
-            // Range lists over SGL are not read
-            split_status <= StsInvalidField;
-            state        <= StSplit;
           end else if (is_range_cmd) begin
             if (!active.deallocate) begin
               state <= StSplit;
-            end else if (active.prp1[1:0] != 0 ||
-                         (range_pages != 0 && active.prp2[PageBits-1:0] != 0)) begin
+            end else if (!active_sgl && (active.prp1[1:0] != 0 ||
+                         (range_pages != 0 && active.prp2[PageBits-1:0] != 0))) begin
               split_status <= StsInvalidPrpOffset;
               state        <= StSplit;
             end else if (active_list_status != StsSuccess) begin
@@ -638,6 +690,8 @@ module cbg_prp_split
   assert property (@(posedge clk) disable iff (!rst_n)
       state == StRun && is_range_cmd |-> active_checked && active_list_status == StsSuccess)
   else $error("deallocate task before its list passed the check");
+  assert property (@(posedge clk) disable iff (!rst_n) !(split_alloc && move_alloc_valid))
+  else $error("range-list buffer taken in a cycle of a task's");
 `endif
 
 endmodule

@@ -4,7 +4,8 @@
 // piece's shift and merged into the ID's partly built line, and a line is
 // written only once all 64 bytes are in, because the buffer has no write mask.
 // An error mark waits in the queue behind the pieces already issued, and its
-// task is answered when the mark reaches the head, after their last beat.
+// task is answered when the mark reaches the head, after their last beat. A
+// range-list move may end inside a line, which is then written as it stands.
 module cbg_sgl_host_read
   import cbg_pkg::*;
   import cbg_sgl_pkg::*;
@@ -61,6 +62,7 @@ module cbg_sgl_host_read
     logic    mark;
     status_t status;
     logic    last;
+    logic    list;
     beats_t  beats;
     lane_t   first_lane;
     lane_t   last_lane;
@@ -120,6 +122,12 @@ module cbg_sgl_host_read
   beats_t                           s0_count;
   logic                             s0_last_beat;
   logic                             s0_error;
+  logic                             s0_flush;
+
+  // Line of a range-list move still in the partial line after its last beat
+  logic           [       Ctxs-1:0] flush_want;
+  logic           [       Ctxs-1:0] flush_error;
+  line_idx_t                        flush_line       [Ctxs];
 
   // Rotate stage
   logic                             s1_valid;
@@ -139,6 +147,11 @@ module cbg_sgl_host_read
   logic           [        LaneW:0] s1_lanes_used;
   lane_t                            s1_fill;
   logic           [        LaneW:0] s1_fill_end;
+  logic                             s1_full;
+  logic                             s1_wrap;
+  logic                             s1_end;
+  logic                             s1_flush;
+  line_idx_t                        s1_flush_line;
   logic                             s1_complete;
   lane_mask_t                       s1_mask;
   lane_position_t                   s1_position;
@@ -196,7 +209,8 @@ module cbg_sgl_host_read
 
   // Piece intake, round robin over the contexts with a read piece
   for (genvar c = 0; c < int'(Ctxs); c++) begin : g_read
-    assign piece_read[c] = piece_valid[c] && piece[c].op == DmaToBuffer;
+    assign piece_read[c] = piece_valid[c] &&
+        (piece[c].op == DmaToBuffer || piece[c].op == DmaListToBuffer);
   end
 
   assign intake_req = open ? (piece_read & queue_room) : '0;
@@ -226,6 +240,7 @@ module cbg_sgl_host_read
     intake_issued.mark = intake_piece.error;
     intake_issued.status = intake_piece.status;
     intake_issued.last = intake_piece.last;
+    intake_issued.list = intake_piece.op == DmaListToBuffer;
     intake_issued.beats = beats_t'(beat_end >> 6);
     intake_issued.first_lane = intake_piece.addr[5:2];
     intake_issued.last_lane = last_byte[5:2];
@@ -271,7 +286,7 @@ module cbg_sgl_host_read
         .count    (queue_count[c])
     );
 
-    assign mark_head[c]   = queue_valid[c] && queue_head[c].mark;
+    assign mark_head[c]   = (queue_valid[c] && queue_head[c].mark) || flush_want[c];
     assign queue_empty[c] = queue_count[c] == '0;
   end
 
@@ -307,11 +322,13 @@ module cbg_sgl_host_read
   assign s0_head = queue_head[s0_ctx];
   assign s0_count = beat_count[s0_ctx];
   assign s0_last_beat = s0_count + 1'b1 == s0_head.beats;
-  assign s0_error = ctx_error[s0_ctx] || (take_beat && r.resp != 2'b00);
+  assign s0_flush = take_mark && flush_want[mark_ctx];
+  assign s0_error = s0_flush ? flush_error[mark_ctx] :
+      ctx_error[s0_ctx] || (take_beat && r.resp != 2'b00);
 
   always_comb begin
     queue_pop = '0;
-    if (take_mark || (take_beat && s0_last_beat)) queue_pop[s0_ctx] = 1'b1;
+    if ((take_mark && !s0_flush) || (take_beat && s0_last_beat)) queue_pop[s0_ctx] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,36 +343,55 @@ module cbg_sgl_host_read
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid     <= 1'b0;
-      s1_ctx       <= '0;
-      s1_mark      <= 1'b0;
-      s1_error     <= 1'b0;
-      s1_task_last <= 1'b0;
-      s1_first     <= 1'b0;
-      s1_last_beat <= 1'b0;
-      s1_issued    <= '0;
-      s1_count     <= '0;
-      s1_tag       <= '0;
-      s1_buf_id    <= '0;
+      s1_valid      <= 1'b0;
+      s1_ctx        <= '0;
+      s1_mark       <= 1'b0;
+      s1_flush      <= 1'b0;
+      s1_flush_line <= '0;
+      s1_error      <= 1'b0;
+      s1_task_last  <= 1'b0;
+      s1_first      <= 1'b0;
+      s1_last_beat  <= 1'b0;
+      s1_issued     <= '0;
+      s1_count      <= '0;
+      s1_tag        <= '0;
+      s1_buf_id     <= '0;
     end else begin
       s1_valid <= take_beat || take_mark;
       if (take_beat || take_mark) begin
-        s1_ctx       <= s0_ctx;
-        s1_mark      <= take_mark;
-        s1_error     <= s0_error;
-        s1_task_last <= take_mark || (s0_last_beat && s0_head.last);
-        s1_first     <= s0_count == '0;
-        s1_last_beat <= s0_last_beat;
-        s1_issued    <= s0_head;
-        s1_count     <= s0_count;
-        s1_tag       <= ctx_tag[s0_ctx];
-        s1_buf_id    <= ctx_buf_id[s0_ctx];
+        s1_ctx        <= s0_ctx;
+        s1_mark       <= take_mark && !s0_flush;
+        s1_flush      <= s0_flush;
+        s1_flush_line <= flush_line[s0_ctx];
+        s1_error      <= s0_error;
+        s1_task_last  <= take_mark || (s0_last_beat && s0_head.last);
+        s1_first      <= s0_count == '0;
+        s1_last_beat  <= s0_last_beat;
+        s1_issued     <= s0_head;
+        s1_count      <= s0_count;
+        s1_tag        <= ctx_tag[s0_ctx];
+        s1_buf_id     <= ctx_buf_id[s0_ctx];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take_beat) s1_data <= r.data;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_want  <= '0;
+      flush_error <= '0;
+      for (int c = 0; c < int'(Ctxs); c++) flush_line[c] <= '0;
+    end else begin
+      if (s0_flush) flush_want[mark_ctx] <= 1'b0;
+      if (s1_valid && s1_task_last && !s1_end) begin
+        flush_want[s1_ctx]  <= 1'b1;
+        flush_error[s1_ctx] <= s1_error;
+        flush_line[s1_ctx]  <= s1_line + 1'b1;
+      end
+    end
   end
 
   // Where the beat's bytes land in the line. A piece's first beat starts at
@@ -366,16 +402,23 @@ module cbg_sgl_host_read
     s1_lanes_used = (LaneW + 1)'(s1_high) - (LaneW + 1)'(s1_low) + 1'b1;
     s1_fill = s1_first ? s1_issued.buf_offset[5:2] : s1_issued.shift;
     s1_fill_end = (LaneW + 1)'(s1_fill) + s1_lanes_used;
-    s1_complete = s1_fill_end[LaneW] && !s1_mark;
+    s1_full = s1_fill_end[LaneW];
+    s1_wrap = s1_full && s1_fill_end[LaneW-1:0] != '0;
+
+    // The last beat of a range-list move can finish one line and start the
+    // next, which then goes out as a flush of the partial line in a later
+    // slot of this stage
+    s1_end = s1_task_last && !(s1_issued.list && s1_wrap && !s1_mark && !s1_flush);
+    s1_complete = s1_flush || ((s1_full || (s1_end && s1_issued.list)) && !s1_mark);
     for (int lane = 0; lane < int'(Lanes); lane++) begin
-      s1_mask[lane] = (LaneW + 1)'(lane) >= (LaneW + 1)'(s1_fill) &&
+      s1_mask[lane] = !s1_flush && (LaneW + 1)'(lane) >= (LaneW + 1)'(s1_fill) &&
           (s1_fill_end[LaneW] || (LaneW + 1)'(lane) < s1_fill_end);
     end
     s1_position = s1_issued.buf_offset[OffsetW-1:2];
     if (!s1_first) begin
       s1_position = s1_position + {s1_count[5:0], 4'd0} - lane_position_t'(s1_issued.first_lane);
     end
-    s1_line = s1_position[LanePositionW-1-:LineIdxW];
+    s1_line = s1_flush ? s1_flush_line : s1_position[LanePositionW-1-:LineIdxW];
 
     // A mark's status wins over a read error earlier in the same task
     if (s1_mark) s1_status = s1_issued.status;
@@ -404,7 +447,7 @@ module cbg_sgl_host_read
         s2_ctx       <= s1_ctx;
         s2_mark      <= s1_mark;
         s2_complete  <= s1_complete;
-        s2_task_last <= s1_task_last;
+        s2_task_last <= s1_end;
         s2_write     <= s1_complete && !s1_error;
         s2_status    <= s1_status;
         s2_mask      <= s1_mask;
@@ -520,14 +563,13 @@ module cbg_sgl_host_read
     if (!rst_n) idle <= 1'b1;
     else
       idle <= queue_empty == '1 && ar_count == '0 && !s1_valid && !s2_valid && line_count == '0 &&
-          done_count == '0;
+          done_count == '0 && flush_want == '0;
   end
 
   // Fields the data path does not need
   logic unused_fields;
   assign unused_fields = ^{
     intake_piece.ns,
-    intake_piece.op,
     intake_piece.bucket,
     intake_piece.addr[1:0],
     last_byte[1:0],
@@ -577,9 +619,14 @@ module cbg_sgl_host_read
   else $error("read data with no piece issued on its ID");
   assert property (@(posedge clk) disable iff (!rst_n) take_beat |-> r.last == s0_last_beat)
   else $error("read last out of place");
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s1_task_last && !s1_mark |->
-      s1_complete)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && s1_task_last && !s1_mark && !s1_flush && !s1_issued.list |-> s1_full)
   else $error("task ends inside a line");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && s1_task_last && !s1_end |-> !flush_want[s1_ctx])
+  else $error("second flush of one context");
+  assert property (@(posedge clk) disable iff (!rst_n) s0_flush |-> !queue_valid[mark_ctx])
+  else $error("flush with a piece issued on its context");
   assert property (@(posedge clk) disable iff (!rst_n) line_in_valid |-> line_in_ready)
   else $error("line FIFO overflow");
   assert property (@(posedge clk) disable iff (!rst_n) finish |-> done_fifo_ready)

@@ -37,7 +37,9 @@ module cbg_sgl_resolve
 );
 
   localparam int unsigned CtxW = (Ctxs > 1) ? $clog2(Ctxs) : 1;
-  localparam int unsigned EntryW = $clog2(Cfg.NumTags);
+  // One waiting entry per tag, and one per namespace for its range-list move
+  localparam int unsigned Entries = Cfg.NumTags + Cfg.NumNs;
+  localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned NsCountW = $clog2(Ctxs + 1);
   localparam int unsigned BeatW = HostAddrW - 6;
   localparam int unsigned DescCountW = $clog2(SglTaskDescBound + 1);
@@ -179,19 +181,21 @@ module cbg_sgl_resolve
 
   cbg_sgl_resolve_wait #(
       .Cfg      (Cfg),
-      .payload_t(sgl_req_t)
+      .payload_t(sgl_req_t),
+      .Entries  (Entries)
   ) u_wait (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .push_valid(req_valid && req_ready),
-      .push_ns   (req.rec.ns),
-      .push_entry(EntryW'(req.tag)),
-      .push_data (req),
+      .push_ns(req.rec.ns),
+      .push_entry(req.op == DmaListToBuffer ? EntryW'(Cfg.NumTags) + EntryW'(req.rec.ns) :
+                  EntryW'(req.tag)),
+      .push_data(req),
       .head_ready(head_ready),
-      .pop_valid (start_fire),
-      .pop_ns    (start_ns),
-      .pop_data  (store_data),
-      .empty     (store_empty)
+      .pop_valid(start_fire),
+      .pop_ns(start_ns),
+      .pop_data(store_data),
+      .empty(store_empty)
   );
 
   // Start: a namespace allowed by the context counts, and any free context
@@ -444,7 +448,7 @@ module cbg_sgl_resolve
     s1_segment = desc_type == SglSegment || desc_type == SglLastSegment;
     s1_data_desc = desc_type == SglDataBlock;
     bad_type = s1_desc.subtype != SglSubAddress || desc_type > SglLastSegment ||
-        (desc_type == SglBitBucket && s1_in.op == DmaToBuffer);
+        (desc_type == SglBitBucket && (s1_in.op == DmaToBuffer || s1_in.op == DmaListToBuffer));
     bad_granularity = (s1_data_desc && (s1_desc.addr[1:0] != 2'd0 || s1_desc.length[1:0] != 2'd0)) ||
         (desc_type == SglBitBucket && s1_desc.length[1:0] != 2'd0);
     bad_segment = s1_segment && (s1_desc.addr[2:0] != 3'd0 || s1_desc.length[3:0] != 4'd0 ||

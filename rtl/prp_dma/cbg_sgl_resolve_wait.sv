@@ -4,7 +4,8 @@ module cbg_sgl_resolve_wait
 #(
     parameter cbg_cfg_t Cfg = CbgCfgFull,
     parameter type payload_t = logic [31:0],
-    localparam int unsigned EntryW = $clog2(Cfg.NumTags)
+    parameter int unsigned Entries = Cfg.NumTags,
+    localparam int unsigned EntryW = $clog2(Entries)
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,7 +49,7 @@ module cbg_sgl_resolve_wait
 
   // Request payloads, one word per entry
   cbg_ram_1r1w #(
-      .Depth    (Cfg.NumTags),
+      .Depth    (Entries),
       .Width    (PayloadW),
       .OutputReg(1'b0)
   ) u_data (
@@ -66,7 +67,7 @@ module cbg_sgl_resolve_wait
 
   // Successor of each entry in its namespace queue
   cbg_ram_1r1w #(
-      .Depth    (Cfg.NumTags),
+      .Depth    (Entries),
       .Width    (EntryW),
       .OutputReg(1'b0)
   ) u_links (
@@ -107,7 +108,7 @@ module cbg_sgl_resolve_wait
 
 `ifndef SYNTHESIS
   // Every entry is held at most once
-  logic [Cfg.NumTags-1:0] held;
+  logic [Entries-1:0] held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,4 +1,5 @@
 rtl/prp_dma/cbg_sgl_pkg.sv
+rtl/prp_dma/cbg_prp_dsm_move.sv
 rtl/prp_dma/cbg_prp_ranges.sv
 rtl/prp_dma/cbg_prp_split_lists.sv
 rtl/prp_dma/cbg_prp_split_task.sv
