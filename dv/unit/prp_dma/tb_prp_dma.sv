@@ -73,6 +73,11 @@ module tb_prp_dma #(
   logic dma_idle;
   logic buf_ref_valid;
   buf_ref_t buf_ref;
+  logic seq_buf_ref_valid;
+  buf_ref_t seq_buf_ref;
+  logic dma_buf_ref_valid;
+  logic dma_buf_ref_ready;
+  buf_ref_t dma_buf_ref;
   logic [Cfg.NumBufs-1:0] buf_nonzero;
   logic wr_valid[CbNumWr];
   logic wr_ready[CbNumWr];
@@ -167,8 +172,17 @@ module tb_prp_dma #(
       .admin_dma_req      (admin_dma_req),
       .admin_dma_rsp_valid(admin_dma_rsp_valid),
       .admin_dma_rsp      (admin_dma_rsp),
+      .buf_ref_valid      (dma_buf_ref_valid),
+      .buf_ref_ready      (dma_buf_ref_ready),
+      .buf_ref            (dma_buf_ref),
       .dma_idle           (dma_idle)
   );
+
+  // Buffer references of the sequencer model, and the DMA unit's returns of
+  // range-list buffers in cycles without one, as the top level merges them
+  assign buf_ref_valid = seq_buf_ref_valid || dma_buf_ref_valid;
+  assign buf_ref = seq_buf_ref_valid ? seq_buf_ref : dma_buf_ref;
+  assign dma_buf_ref_ready = !seq_buf_ref_valid;
 
   cbg_chunk_buf #(
       .Cfg(Cfg)
@@ -221,6 +235,8 @@ module tb_prp_dma #(
   // ---------------------------------------------------------------------------
   byte unsigned mem[longint unsigned];
   bit bad_read_page[longint unsigned];
+  // Extra read latency of chosen pages, for slow lists
+  int slow_read_page[longint unsigned];
   bit bad_write_page[longint unsigned];
 
   function automatic byte unsigned mem_rd(longint unsigned addr);
@@ -384,6 +400,8 @@ module tb_prp_dma #(
         burst.ready_at = cycle + urand(host_min_latency, host_max_latency);
         if (host_ar.id >= 126) burst.ready_at += range_extra_latency;
         if (list_read_id(host_ar.id)) burst.ready_at += list_extra_latency;
+        if (slow_read_page.exists(host_ar.addr >> 12))
+          burst.ready_at += slow_read_page[host_ar.addr>>12];
         burst.error = bad_read_page.exists(host_ar.addr >> 12);
         if (((host_ar.addr & 64'hfff) + 64 * host_ar.len) >= 4096 + (host_ar.addr & 63)) begin
           $error("read burst crosses a page: %h len %0d", host_ar.addr, host_ar.len);
@@ -820,6 +838,7 @@ module tb_prp_dma #(
       case (shape.style)
         0: length = 4 * urand(1, 4096);
         1: length = 4 * urand(1, 40);
+        3: length = 4 * urand(1, 3);
         default: length = ($urandom % 2) ? 4 * urand(1, 64) : 4 * urand(1, 2048);
       endcase
       if (shape.zeros && $urandom % 8 == 0) begin
@@ -1139,6 +1158,7 @@ module tb_prp_dma #(
   endfunction
 
   function automatic longint unsigned xfer_bytes(int slot);
+    if (cmds[slot].c.kind == KindDealloc) return 16 * (longint'(cmds[slot].c.dsm_ranges) + 1);
     return longint'(cmds[slot].c.nlb + 1) * (cmds[slot].c.lba_fmt == LbaFmt4k ? 4096 : 512);
   endfunction
 
@@ -1251,7 +1271,7 @@ module tb_prp_dma #(
       low = extent.addr + ((first > extent.start) ? first - extent.start : 0);
       high = extent.addr + ((last < extent.start + extent.length) ? last - extent.start : extent.length);
       for (longint unsigned page = low >> 12; page <= (high - 1) >> 12; page++) begin
-        if (cmds[slot].c.kind == KindWrite && bad_read_page.exists(page)) return 1;
+        if (cmds[slot].c.kind != KindRead && bad_read_page.exists(page)) return 1;
         if (cmds[slot].c.kind == KindRead && bad_write_page.exists(page)) return 1;
       end
     end
@@ -1416,6 +1436,9 @@ module tb_prp_dma #(
   // ---------------------------------------------------------------------------
   bit tag_busy[Tags];
   bit buf_owned[Cfg.NumBufs];
+  // Buffers held by range-list moves, taken with no tag
+  bit list_buf[Cfg.NumBufs];
+  int list_bufs_taken = 0;
   bit ns_blocked[Ns];
   int free_tags;
   task_new_t tasks_seen[$];
@@ -1507,7 +1530,7 @@ module tb_prp_dma #(
           end
           cmds[slot].task_count++;
           if (task_new.has_buf) begin
-            if (buf_owned[task_new.buf_id]) begin
+            if (buf_owned[task_new.buf_id] || list_buf[task_new.buf_id]) begin
               $error("buffer %0d allocated while still held", task_new.buf_id);
               errors++;
             end
@@ -1557,19 +1580,54 @@ module tb_prp_dma #(
   endtask
 
   always @(posedge clk) begin
-    buf_ref_valid <= 1'b0;
+    seq_buf_ref_valid <= 1'b0;
     if (rst_n && release_q.size() != 0 && ($urandom % 2 == 0 || !backpressure)) begin
       ref_step_t step;
       step = release_q.pop_front();
       if (step.t.has_buf) begin
-        buf_ref_valid <= 1'b1;
-        buf_ref.buf_id <= step.t.buf_id;
-        buf_ref.op <= step.op;
+        seq_buf_ref_valid <= 1'b1;
+        seq_buf_ref.buf_id <= step.t.buf_id;
+        seq_buf_ref.op <= step.op;
         if (step.last) buf_owned[step.t.buf_id] = 0;
       end
       if (step.last) tag_busy[step.t.tag] <= 1'b0;
     end
   end
+
+  // Range-list buffers: taken on the allocation port in a cycle without a
+  // tag, returned on the DMA unit's own port
+  always @(posedge clk) begin
+    if (rst_n && buf_alloc_valid && buf_alloc_ready && !tag_alloc_valid) begin
+      if (buf_owned[buf_alloc_id] || list_buf[buf_alloc_id]) begin
+        $error("range-list buffer %0d allocated while still held", buf_alloc_id);
+        errors++;
+      end
+      list_buf[buf_alloc_id] = 1;
+      list_bufs_taken++;
+    end
+    if (rst_n && dma_buf_ref_valid && dma_buf_ref_ready) begin
+      if (!list_buf[dma_buf_ref.buf_id] || dma_buf_ref.op != BufRelease) begin
+        $error("buffer %0d returned by the DMA unit, which does not hold it", dma_buf_ref.buf_id);
+        errors++;
+      end
+      list_buf[dma_buf_ref.buf_id] = 0;
+    end
+  end
+
+  // A DSM over SGL splits only after every read of its list and its ranges
+  // has returned
+  function automatic void check_dsm_reads(int slot);
+    foreach (rd_q[i]) begin
+      longint unsigned beat;
+      beat = rd_q[i].addr & ~64'h3f;
+      if (!sgl_read_id(rd_q[i].id)) continue;
+      if ((list_beat_owner.exists(beat) && list_beat_owner[beat] == slot) ||
+          (data_beat_owner.exists(beat) && data_beat_owner[beat] == slot)) begin
+        $error("slot %0d: DSM split with a read at %h still out", slot, rd_q[i].addr);
+        errors++;
+      end
+    end
+  endfunction
 
   // Split results
   always @(posedge clk) begin
@@ -1600,7 +1658,9 @@ module tb_prp_dma #(
             $error("slot %0d split with %0d expected tasks missing", slot, expected[slot].size());
             errors++;
           end
-          if (cmds[slot].c.sgl) begin
+          if (cmds[slot].c.sgl && cmds[slot].c.kind == KindDealloc) begin
+            check_dsm_reads(slot);
+          end else if (cmds[slot].c.sgl) begin
             // Only a command of several chunks has a walk at task creation
             if (cmds[slot].planned > 1) check_list_reads(slot, 1, "split");
             if (cmds[slot].responses == cmds[slot].task_count && dma_kind(cmds[slot].c.kind))
@@ -1652,7 +1712,7 @@ module tb_prp_dma #(
     tb_rd_valid[CbRdCsr] = 1'b0;
     tb_wr[CbWrCsr] = '0;
     tb_rd[CbRdCsr] = '0;
-    buf_ref = '0;
+    seq_buf_ref = '0;
     admin_dma_valid = 1'b0;
     admin_dma_req = '0;
     dma_req = '0;
@@ -2123,11 +2183,13 @@ module tb_prp_dma #(
       bit all;
       all = cmd_q.size() == 0 && !cmd_valid;
       foreach (cmds[slot]) if (!cmds[slot].done) all = 0;
+      foreach (list_buf[b]) if (list_buf[b]) all = 0;
       if (all && dma_wait_q.size() == 0 && dma_outstanding == 0 && check_q.size() == 0) break;
       @(posedge clk);
       waited++;
       if (waited > budget) begin
         foreach (cmds[slot]) if (!cmds[slot].done) $display("slot %0d not split", slot);
+        foreach (list_buf[b]) if (list_buf[b]) $display("range-list buffer %0d not returned", b);
         $display("%0d commands queued, %0d tasks waiting for DMA, %0d DMA outstanding",
                  cmd_q.size(), dma_wait_q.size(), dma_outstanding);
         $display("requesting %0d checking %0d, %0d responses to check, %0d releases queued",
@@ -2489,6 +2551,7 @@ module tb_prp_dma #(
     dma_outstanding = 0;
     foreach (tag_busy[t]) tag_busy[t] = 0;
     foreach (buf_owned[b]) buf_owned[b] = 0;
+    foreach (list_buf[b]) list_buf[b] = 0;
     foreach (cmds[slot]) begin
       cmds[slot].done = 1;
       expected[slot].delete();
@@ -2951,10 +3014,6 @@ module tb_prp_dma #(
 
   localparam int Shapes = 8;
 
-  // DSM over SGL is not built: such a DSM ends with Invalid Field in Command
-  // and no task
-  localparam bit DsmOverSgl = 0;
-
   task automatic random_sgl_cmd(task_kind_e kind, int ns, int fault = FaultNone,
                                 int where = WhereAny);
     int slot;
@@ -3300,48 +3359,267 @@ module tb_prp_dma #(
     check_guards();
   endtask
 
-  // DSM whose range list is given by an SGL: a Last Segment of two Data
-  // Blocks over the two pages of the list, so that a range can straddle
-  // them
-  task automatic add_sgl_dsm(int ns, bit fmt4k, int ranges, int offset1, output int slot);
-    longint unsigned page0;
-    longint unsigned page1;
-    longint unsigned first;
-    longint unsigned list;
-    longint unsigned block0;
-    longint unsigned block1;
-    add_dsm(ns, fmt4k, ranges, 1, offset1, 0, slot);
-    page0 = cmds[slot].pages[0];
-    page1 = cmds[slot].pages[1];
-    first = (16 * ranges < 4096 - offset1) ? 16 * ranges : 4096 - offset1;
-    alloc_slot = slot;
-    block0 = sgl_data_alloc(first);
-    block1 = sgl_data_alloc(16 * ranges - first);
-    for (longint unsigned i = 0; i < first; i++) mem[block0+i] = mem_rd(page0 + offset1 + i);
-    for (longint unsigned i = first; i < 16 * ranges; i++)
-      mem[block1+i-first] = mem_rd(page1 + i - first);
-    list = sgl_list_alloc(2, 0);
-    desc_wr(list, make_desc(SglDataBlock, block0, first));
-    desc_wr(list + 16, make_desc(SglDataBlock, block1, 16 * ranges - first));
-    cmds[slot].c.sgl  = 1'b1;
-    cmds[slot].c.prp1 = list;
-    cmds[slot].c.prp2 = {SglLastSegment, SglSubAddress, 24'h0, 32'd32};
-    if (!DsmOverSgl) begin
-      expected[slot] = {};
-      cmds[slot].split_status = StsInvalidField;
+  // Expected result of moving a DSM range list over SGL: one walk from SGL1
+  // over the list's bytes, bounded like one task at DMA time, with a
+  // descriptor error winning over an AXI error on range bytes before it
+  function automatic status_t dsm_list_status(int slot);
+    longint unsigned total;
+    int count;
+    total = xfer_bytes(slot);
+    sgl_walk(slot);
+    count = count_at(slot, total - 1);
+    if (count < 0) begin
+      return (cmds[slot].walk_fail_count > int'(SglTaskDescBound)) ? StsInvalidSglCount :
+          cmds[slot].walk_status;
     end
+    if (count > int'(SglTaskDescBound)) return StsInvalidSglCount;
+    if (data_page_error(slot, 0, total)) return StsDataTransferError;
+    return StsSuccess;
+  endfunction
+
+  // Lay the list bytes of a DSM over an SGL of the given shape and fault.
+  // Returns 0 when the fault could not be placed or gives another status.
+  function automatic bit dsm_try_build(int slot, sgl_shape_t shape, byte unsigned bytes[$],
+                                       output status_t status);
+    longint unsigned total;
+    int force_at;
+    int last_from;
+    bit final_last;
+    total = xfer_bytes(slot);
+    alloc_slot = slot;
+    final_last = shape.final_last;
+    if (shape.fault != FaultNone) shape.sgl1 = Sgl1List;
+    if (shape.fault == FaultListAxi && (shape.max_items == 0 || shape.max_items > 40))
+      shape.max_items = 8;
+    if (shape.sgl1 != Sgl1List) begin
+      longint unsigned length;
+      length = total + (shape.extra ? 4 * urand(0, 300) : 0);
+      sgl_items.delete();
+      sgl_items.push_back(data_item(SglDataBlock, sgl_data_alloc(length), length));
+      sgl_lay_out(Sgl1Data, 1);
+    end else begin
+      sgl_make_items(total, 0, shape);
+      force_at  = -1;
+      last_from = -1;
+      if (shape.fault != FaultNone) begin
+        if (!pick_fault_item(slot, WhereAny, total, 0)) return 0;
+        case (shape.fault)
+          FaultShort: begin
+            while (sgl_items.size() > fault_item) void'(sgl_items.pop_back());
+            if (sgl_items.size() == 0)
+              sgl_items.push_back(data_item(SglDataBlock, sgl_data_alloc(0), 0));
+          end
+          FaultDataAxi: begin
+            if (sgl_items[fault_item].sgl_type != SglDataBlock || sgl_items[fault_item].length == 0)
+              return 0;
+            sgl_items[fault_item].addr = sgl_data_alloc_page(sgl_items[fault_item].length);
+            bad_read_page[sgl_items[fault_item].addr>>12] = 1;
+          end
+          FaultSegAlign, FaultSegLength, FaultSegZero: force_at = fault_item;
+          FaultLoop, FaultListAxi: if (fault_item != 0) force_at = fault_item;
+          FaultSegInLast: begin
+            last_from  = fault_item;
+            final_last = 1;
+          end
+          default: ;
+        endcase
+      end
+      sgl_cut(sgl_items.size(), shape.max_items, force_at, last_from);
+      sgl_lay_out(Sgl1List, final_last);
+      if (shape.fault != FaultNone && shape.fault != FaultShort && shape.fault != FaultDataAxi)
+        sgl_put_fault(shape.fault, 0);
+    end
+    sgl_write_plan(slot);
+    status = dsm_list_status(slot);
+    if (shape.fault == FaultNone) begin
+      if (cmds[slot].walk_fails || status != StsSuccess)
+        $fatal(1, "slot %0d: the walk fails a range list built without a fault", slot);
+      check_walk_extents(slot);
+    end else if (status != fault_status(shape.fault)) begin
+      return 0;
+    end
+
+    // The range bytes go where the walk lays them
+    foreach (cmds[slot].extents[i]) begin
+      sgl_extent_t extent;
+      extent = cmds[slot].extents[i];
+      for (longint unsigned b = 0; b < extent.length; b++) begin
+        mem[extent.addr+b] = bytes[extent.start+b];
+      end
+    end
+    return 1;
+  endfunction
+
+  // Pages from the next free list and data pages on, so that a slow list
+  // shares no page with another command
+  function automatic void sgl_fresh_pages(output longint unsigned list_page,
+                                          output longint unsigned data_page);
+    sgl_list_next = ((sgl_list_next >> 12) + 1) << 12;
+    sgl_data_next = ((sgl_data_next >> 12) + 1) << 12;
+    list_page = sgl_list_next >> 12;
+    data_page = sgl_data_next >> 12;
+  endfunction
+
+  // DSM with deallocate whose range list is given by an SGL of the given
+  // shape. The ranges are made as for a PRP list, and the expected result
+  // comes from the list (its error, if any, with no task) and then from the
+  // ranges (LBA Out of Range with no task, or the deallocate tasks).
+  task automatic add_sgl_dsm(int ns, bit fmt4k, int ranges, sgl_shape_t shape, output int slot,
+                             input int over_at = -1, input int over_by = 1, input int slow = 0);
+    byte unsigned bytes[$];
+    status_t range_status;
+    status_t list_status;
+    exp_task_t tasks[$];
+    longint unsigned list_page;
+    longint unsigned data_page;
+    add_dsm(ns, fmt4k, ranges, 1, 0, 0, slot, over_at, over_by);
+    for (int i = 0; i < 16 * ranges; i++) bytes.push_back(mem_rd(cmds[slot].pages[0] + i));
+    range_status = cmds[slot].split_status;
+    tasks = expected[slot];
+    expected[slot] = {};
+    cmds[slot].c.sgl = 1'b1;
+    cmds[slot].responses = 0;
+    cmds[slot].planned = 0;
+    if (slow != 0) sgl_fresh_pages(list_page, data_page);
+    // Data blocks of the list start and end in beats of their own
+    sgl_data_next = (sgl_data_next + 63) & ~64'h3f;
+    for (int attempt = 0; !dsm_try_build(slot, shape, bytes, list_status); attempt++) begin
+      if (attempt == 100) $fatal(1, "no range list of fault %0d found for slot %0d", shape.fault, slot);
+    end
+    sgl_data_next = (sgl_data_next + 63) & ~64'h3f;
+    if (slow != 0) begin
+      for (longint unsigned page = list_page; page <= sgl_list_next >> 12; page++)
+      slow_read_page[page] = slow;
+      for (longint unsigned page = data_page; page <= sgl_data_next >> 12; page++)
+      slow_read_page[page] = slow;
+      sgl_fresh_pages(list_page, data_page);
+    end
+    if (list_status != StsSuccess) begin
+      cmds[slot].split_status = list_status;
+    end else begin
+      cmds[slot].split_status = range_status;
+      if (range_status == StsSuccess) expected[slot] = tasks;
+    end
+    if (trace)
+      $display("slot %0d SGL DSM ns %0d %0d ranges fault %0d: %0d extents, split %h, %0d tasks",
+               slot, ns, ranges, shape.fault, cmds[slot].extents.size(), cmds[slot].split_status,
+               expected[slot].size());
   endtask
 
+  // List shapes of range lists: pieces of 4 to 12 bytes or of up to 160
+  // bytes in segment chains through a Last Segment or ending in a Segment,
+  // one Last Segment, SGL1 a Data Block, zero-length blocks and bytes past
+  // the list, and blocks of up to 16 KiB
+  function automatic sgl_shape_t dsm_shape(int index);
+    sgl_shape_t shape;
+    shape.sgl1 = Sgl1List;
+    shape.style = 1;
+    shape.max_items = urand(1, 4);
+    shape.final_last = 1;
+    shape.buckets = 0;
+    shape.zeros = 0;
+    shape.extra = 0;
+    shape.fault = FaultNone;
+    shape.where = WhereAny;
+    case (index % 7)
+      0: shape.style = 3;
+      1: shape.final_last = 0;
+      2: shape.max_items = 0;
+      3: shape.sgl1 = Sgl1Data;
+      4: begin
+        shape.style = 2;
+        shape.zeros = 1;
+        shape.extra = 1;
+      end
+      5: shape.style = 0;
+      default: begin
+        shape.style = 3;
+        shape.max_items = 0;
+      end
+    endcase
+    return shape;
+  endfunction
+
+  // SGL DSMs of namespaces 0 to 3 beside PRP DSMs of namespaces 4 to 7, in
+  // both formats: every list shape, ranges past the end and ending exactly
+  // there, every list fault (no task), and a slow list of namespace 0 while
+  // namespaces 1 to 3 split a PRP DSM, an SGL DSM and writes
   task automatic test_sgl_dsm();
     int slot;
+    int dsm_slot;
+    int first;
+    int waited;
+    int ranges;
+    sgl_shape_t shape;
     require_sgl();
-    for (int i = 0; i < 8; i++) begin
-      add_sgl_dsm(i % 4, i % 2, urand(1, 256), 4 * urand(0, 1023), slot);
+
+    for (int i = 0; i < 28; i++) begin
+      add_sgl_dsm(i % 4, (i / 4) % 2, urand(1, 256), dsm_shape(i), slot);
       cmd_q.push_back(cmds[slot].c);
       add_dsm(4 + i % 4, i % 2, urand(1, 40), 1, 4 * urand(0, 1023), 0, slot);
       cmd_q.push_back(cmds[slot].c);
     end
     wait_done(400000);
+
+    for (int i = 0; i < 8; i++) begin
+      ranges = urand(1, 256);
+      add_sgl_dsm(i % 4, i % 2, ranges, dsm_shape(i), slot, urand(0, ranges - 1), urand(1, 3));
+      cmd_q.push_back(cmds[slot].c);
+      add_sgl_dsm(i % 4, i % 2, ranges, dsm_shape(i + 1), slot, urand(0, ranges - 1), 0);
+      cmd_q.push_back(cmds[slot].c);
+      random_prp_cmd(KindWrite, 4 + i % 4);
+    end
+    wait_done(400000);
+
+    // Faults, some of them in lists with a range past the end too
+    for (int fault = 1; fault < Faults; fault++) begin
+      for (int k = 0; k < 2; k++) begin
+        shape = dsm_shape(urand(0, 6));
+        shape.fault = fault;
+        ranges = urand(2, 256);
+        add_sgl_dsm(fault % 4, k, ranges, shape, slot, k ? urand(0, ranges - 1) : -1);
+        cmd_q.push_back(cmds[slot].c);
+      end
+      random_prp_cmd(KindWrite, 4 + fault % 4);
+      random_prp_cmd(KindRead, 4 + fault % 4);
+    end
+    wait_done(400000);
+
+    // Slow list: 3,000 cycles for every read of its segments and ranges
+    shape = dsm_shape(0);
+    shape.style = 1;
+    shape.max_items = 2;
+    add_sgl_dsm(0, 1, 40, shape, dsm_slot, -1, 1, 3000);
+    cmd_q.push_back(cmds[dsm_slot].c);
+    repeat (200) @(posedge clk);
+    first = next_slot;
+    add_dsm(1, 0, urand(1, 40), 1, 4 * urand(0, 1023), 0, slot);
+    cmd_q.push_back(cmds[slot].c);
+    add_sgl_dsm(2, 0, urand(1, 64), dsm_shape(urand(1, 3)), slot);
+    cmd_q.push_back(cmds[slot].c);
+    add_sgl_dsm(2, 1, urand(1, 64), dsm_shape(urand(1, 3)), slot);
+    cmd_q.push_back(cmds[slot].c);
+    for (int i = 0; i < 4; i++) begin
+      add_cmd(KindWrite, 3, 1, urand(0, 5000), urand(0, 1), 0, 0, 0, slot);
+      cmd_q.push_back(cmds[slot].c);
+    end
+    waited = 0;
+    while (!slots_split(first) && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!slots_split(first)) begin
+      $error("commands of other namespaces wait behind a slow SGL range list");
+      errors++;
+    end
+    if (cmds[dsm_slot].done) begin
+      $error("the slow SGL range list finished early, so the test shows nothing");
+      errors++;
+    end
+    $display("other namespaces split in %0d cycles beside the slow range list", waited);
+    wait_done(400000);
+    slow_read_page.delete();
+    $display("range-list buffers taken: %0d", list_bufs_taken);
   endtask
 
   // SGL writes of 32 KiB with a fixed host latency and no back-pressure:
