@@ -54,10 +54,8 @@ class cbg_tb_config;
   int unsigned shared_slots = 512;
   int unsigned shared_tags = 128;
   int unsigned shared_bufs = 128;
-  // SGL built into the block. Dataset Management over SGL is not built in
-  // this revision and completes with Invalid Field.
+  // SGL built into the block
   bit sgl;
-  bit sgl_dsm = 0;
   cbg_ns_setup ns[32];
   cbg_dom_setup dom[16];
 

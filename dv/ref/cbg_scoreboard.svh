@@ -86,8 +86,6 @@ class cbg_scoreboard;
     max_bytes = 64'd4096 << cfg.mdts_log2;
     if (cmd.moves_data() && cfg.mdts_log2 != 0 && cmd.bytes > max_bytes)
       return cbg_pkg::StsInvalidField;
-    if (cmd.is_sgl() && cmd.opcode == cbg_pkg::OpcDsm && !cfg.sgl_dsm)
-      return cbg_pkg::StsInvalidField;
     if (cmd.moves_data() && !cmd.is_sgl() && cmd.prp1 % 4 != 0) return cbg_pkg::StsInvalidPrpOffset;
     if (cmd.is_sgl()) begin
       return cbg_sgl_ref::sgl1_status(cmd.sgl1, host.transfer_bytes(cmd),

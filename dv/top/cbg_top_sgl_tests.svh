@@ -674,12 +674,8 @@ task sgl_list_rewrite();
 endtask
 
 // S10: every PSDT value with every opcode, Flush and Write Zeroes with
-// DPTR left as garbage
-// Dataset Management over SGL, where the block is built without it
-function automatic bit sgl_dsm_refused(cbg_host_cmd cmd);
-  return cmd.opcode == cbg_pkg::OpcDsm && cmd.psdt inside {1, 2} && !env.cfg.sgl_dsm;
-endfunction
-
+// DPTR left as garbage. A Dataset Management command with PSDT 01b or 10b
+// deallocates its range like one over PRPs.
 task sgl_psdt_opcodes();
   logic [7:0] opcodes[6] = '{
       cbg_pkg::OpcFlush,
@@ -728,7 +724,7 @@ task sgl_psdt_opcodes();
       end
       if (opcodes[o] == cbg_pkg::OpcDsm && psdt == 3) env.sb.zeroed.delete(cmd.serial);
       if (opcodes[o] == 8'h7f) invalid_opcode++;
-      else if (psdt == 3 || sgl_dsm_refused(cmd)) invalid_field++;
+      else if (psdt == 3) invalid_field++;
       env.host.submit(cmd);
       cmds.push_back(cmd);
       lba += 2;
@@ -741,8 +737,7 @@ task sgl_psdt_opcodes();
                invalid_opcode);
   foreach (cmds[i]) begin
     if (cmds[i].opcode != 8'h7f && cmds[i].psdt != 3) begin
-      expect_equal($sformatf("status of %s", cmds[i].describe()), cmds[i].status, sgl_dsm_refused(
-                   cmds[i]) ? int'(cbg_pkg::StsInvalidField) : 0);
+      expect_equal($sformatf("status of %s", cmds[i].describe()), cmds[i].status, 0);
     end
   end
   env.quiesce_and_check();

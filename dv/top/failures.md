@@ -133,16 +133,3 @@ commands of overshoot. For this test that is at most four commands per
 namespace at a refill (32 KiB together, about 530 cycles of host writes) and
 24 bytes per cycle on average. It gives no bound on another namespace's
 latency.
-
-## sgl_dsm_split_ranges
-
-- Stimulus: Dataset Management with the deallocate attribute and PSDT 01b or
-  10b, its range list laid over Data Blocks of 4 to 12 bytes, beside another
-  namespace's deallocates over PRPs.
-- Expected by the test: the ranges are deallocated and the command succeeds,
-  which is the planned behaviour (the range list moved into a chunk buffer of
-  the namespace's reservation and read from there).
-- Seen: Invalid Field in Command and no effect, in both simulators. This is
-  what the interface specification gives for this revision, because
-  Dataset Management over SGL is not built yet. The other namespace's
-  deallocates complete as expected.
