@@ -38,8 +38,7 @@ module cbg_sgl_resolve
 
   localparam int unsigned CtxW = (Ctxs > 1) ? $clog2(Ctxs) : 1;
   // One waiting entry per tag, and one per namespace for its range-list move
-  localparam int unsigned Entries = Cfg.NumTags + Cfg.NumNs;
-  localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned EntryW = $clog2(Cfg.NumTags) + 1;
   localparam int unsigned NsCountW = $clog2(Ctxs + 1);
   localparam int unsigned BeatW = HostAddrW - 6;
   localparam int unsigned DescCountW = $clog2(SglTaskDescBound + 1);
@@ -108,6 +107,7 @@ module cbg_sgl_resolve
   logic           [  NsCountW-1:0] free_ctxs;
   logic           [  NsCountW-1:0] free_next;
   logic           [ Cfg.NumNs-1:0] start_allowed;
+  logic           [    EntryW-1:0] wait_entry;
 
   // Contexts
   ctx_state_e                      ctx_state       [     Ctxs];
@@ -179,23 +179,24 @@ module cbg_sgl_resolve
     else req_ready <= 1'b1;
   end
 
+  assign wait_entry = (req.op == DmaListToBuffer) ? {1'b1, (EntryW - 1)'(req.rec.ns)} :
+      {1'b0, (EntryW - 1)'(req.tag)};
+
   cbg_sgl_resolve_wait #(
       .Cfg      (Cfg),
-      .payload_t(sgl_req_t),
-      .Entries  (Entries)
+      .payload_t(sgl_req_t)
   ) u_wait (
-      .clk(clk),
-      .rst_n(rst_n),
+      .clk       (clk),
+      .rst_n     (rst_n),
       .push_valid(req_valid && req_ready),
-      .push_ns(req.rec.ns),
-      .push_entry(req.op == DmaListToBuffer ? EntryW'(Cfg.NumTags) + EntryW'(req.rec.ns) :
-                  EntryW'(req.tag)),
-      .push_data(req),
+      .push_ns   (req.rec.ns),
+      .push_entry(wait_entry),
+      .push_data (req),
       .head_ready(head_ready),
-      .pop_valid(start_fire),
-      .pop_ns(start_ns),
-      .pop_data(store_data),
-      .empty(store_empty)
+      .pop_valid (start_fire),
+      .pop_ns    (start_ns),
+      .pop_data  (store_data),
+      .empty     (store_empty)
   );
 
   // Start: a namespace allowed by the context counts, and any free context
