@@ -1436,9 +1436,11 @@ module tb_prp_dma #(
   // ---------------------------------------------------------------------------
   bit tag_busy[Tags];
   bit buf_owned[Cfg.NumBufs];
-  // Buffers held by range-list moves, taken with no tag
-  bit list_buf[Cfg.NumBufs];
-  int list_bufs_taken = 0;
+  // Buffers allocated and not yet named by a task. A task claims its buffer
+  // at task_new, and the rest belong to range-list moves until the DMA unit
+  // returns them.
+  bit unclaimed_buf[Cfg.NumBufs];
+  int list_bufs_returned = 0;
   bit ns_blocked[Ns];
   int free_tags;
   task_new_t tasks_seen[$];
@@ -1530,10 +1532,11 @@ module tb_prp_dma #(
           end
           cmds[slot].task_count++;
           if (task_new.has_buf) begin
-            if (buf_owned[task_new.buf_id] || list_buf[task_new.buf_id]) begin
-              $error("buffer %0d allocated while still held", task_new.buf_id);
+            if (buf_owned[task_new.buf_id] || !unclaimed_buf[task_new.buf_id]) begin
+              $error("buffer %0d of a task held or never allocated", task_new.buf_id);
               errors++;
             end
+            unclaimed_buf[task_new.buf_id] = 0;
             if (32'(task_new.buf_id) >= Cfg.NumBufs - 1) begin
               $error("buffer %0d outside the pool allocated", task_new.buf_id);
               errors++;
@@ -1594,23 +1597,23 @@ module tb_prp_dma #(
     end
   end
 
-  // Range-list buffers: taken on the allocation port in a cycle without a
-  // tag, returned on the DMA unit's own port
+  // Buffer allocations, and the DMA unit's returns of range-list buffers
   always @(posedge clk) begin
-    if (rst_n && buf_alloc_valid && buf_alloc_ready && !tag_alloc_valid) begin
-      if (buf_owned[buf_alloc_id] || list_buf[buf_alloc_id]) begin
-        $error("range-list buffer %0d allocated while still held", buf_alloc_id);
+    if (rst_n && buf_alloc_valid && buf_alloc_ready) begin
+      if (buf_owned[buf_alloc_id] || unclaimed_buf[buf_alloc_id]) begin
+        $error("buffer %0d allocated while still held", buf_alloc_id);
         errors++;
       end
-      list_buf[buf_alloc_id] = 1;
-      list_bufs_taken++;
+      unclaimed_buf[buf_alloc_id] = 1;
     end
     if (rst_n && dma_buf_ref_valid && dma_buf_ref_ready) begin
-      if (!list_buf[dma_buf_ref.buf_id] || dma_buf_ref.op != BufRelease) begin
+      if (!unclaimed_buf[dma_buf_ref.buf_id] || buf_owned[dma_buf_ref.buf_id] ||
+          dma_buf_ref.op != BufRelease) begin
         $error("buffer %0d returned by the DMA unit, which does not hold it", dma_buf_ref.buf_id);
         errors++;
       end
-      list_buf[dma_buf_ref.buf_id] = 0;
+      unclaimed_buf[dma_buf_ref.buf_id] = 0;
+      list_bufs_returned++;
     end
   end
 
@@ -2183,13 +2186,14 @@ module tb_prp_dma #(
       bit all;
       all = cmd_q.size() == 0 && !cmd_valid;
       foreach (cmds[slot]) if (!cmds[slot].done) all = 0;
-      foreach (list_buf[b]) if (list_buf[b]) all = 0;
+      foreach (unclaimed_buf[b]) if (unclaimed_buf[b]) all = 0;
       if (all && dma_wait_q.size() == 0 && dma_outstanding == 0 && check_q.size() == 0) break;
       @(posedge clk);
       waited++;
       if (waited > budget) begin
         foreach (cmds[slot]) if (!cmds[slot].done) $display("slot %0d not split", slot);
-        foreach (list_buf[b]) if (list_buf[b]) $display("range-list buffer %0d not returned", b);
+        foreach (unclaimed_buf[b])
+        if (unclaimed_buf[b]) $display("buffer %0d allocated and not returned", b);
         $display("%0d commands queued, %0d tasks waiting for DMA, %0d DMA outstanding",
                  cmd_q.size(), dma_wait_q.size(), dma_outstanding);
         $display("requesting %0d checking %0d, %0d responses to check, %0d releases queued",
@@ -2551,7 +2555,7 @@ module tb_prp_dma #(
     dma_outstanding = 0;
     foreach (tag_busy[t]) tag_busy[t] = 0;
     foreach (buf_owned[b]) buf_owned[b] = 0;
-    foreach (list_buf[b]) list_buf[b] = 0;
+    foreach (unclaimed_buf[b]) unclaimed_buf[b] = 0;
     foreach (cmds[slot]) begin
       cmds[slot].done = 1;
       expected[slot].delete();
@@ -3619,7 +3623,7 @@ module tb_prp_dma #(
     $display("other namespaces split in %0d cycles beside the slow range list", waited);
     wait_done(400000);
     slow_read_page.delete();
-    $display("range-list buffers taken: %0d", list_bufs_taken);
+    $display("range-list buffers returned: %0d", list_bufs_returned);
   endtask
 
   // SGL writes of 32 KiB with a fixed host latency and no back-pressure:
