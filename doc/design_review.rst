@@ -274,13 +274,14 @@ S10 are its findings.
        segmented list holds the single check pass while other namespaces'
        Dataset Management commands wait.
      - medium
-     - The plan moves an SGL range list into a chunk buffer of the
-       namespace's own reservation and checks and reads the ranges there.
-       Not built yet: an SGL Dataset Management command fails with Invalid
-       Field in Command and no effect.
-     - Unit: ``prp_dma_sgl`` ``sgl_dsm`` (the present outcome). Top level:
-       ``sgl_dsm_split_ranges`` expects the planned behaviour and is on the
-       known-failures list until it is built.
+     - An SGL range list is moved into a chunk buffer of the namespace's
+       own reservation by an SGL request through the resolver and the read
+       engine, which take any piece shape, and the check and task creation
+       read the ranges from that buffer. The check never waits on host
+       memory, and a slow list holds only its own namespace's resolver
+       queue.
+     - Unit: ``prp_dma_sgl`` ``sgl_dsm``. Top level:
+       ``sgl_dsm_split_ranges``, ``sgl_psdt_opcodes``.
    * - S5
      - A list read error between two pieces that share a buffer line frees
        the read ID with beats still arriving and a partial line kept, so the

@@ -284,7 +284,10 @@ own namespace's queue and takes a context under the same rules as any SGL
 task. Its list is read on the context's IDs and its pieces go to the SGL read
 engine like DmaToBuffer pieces, and a Bit Bucket fails as it does in a write.
 The read engine writes the last line even when the list ends inside it, and
-the bytes past the list in that line are undefined. Its answer is steered to
+the bytes past the list in that line are undefined. When the list's last beat
+completes one line and starts the next, the next line is written from the
+partial line in a later cycle of the merge stage, before the answer. The
+write engine never sees a range-list piece. Its answer is steered to
 cbg_prp_dsm_move instead of the DMA response, by a flag per context that
 records the op of the context's pieces. The resolver holds the last piece
 until the context's list reads have returned and the read engine answers
@@ -391,14 +394,23 @@ sgl_mark        a list error mid-line followed by another namespace's task on th
                 read ID, whose bytes must be exact
 sgl_park        slow lists of one namespace while other namespaces split and move data
 sgl_mixed       random PRP and SGL commands of several namespaces
-sgl_dsm         an SGL Dataset Management command, answered as this revision specifies
+sgl_dsm         deallocates over SGL beside PRP deallocates of other namespaces, in both
+                formats: ranges split over Data Blocks of 4 to 160 bytes in segment
+                chains through a Last Segment or ending in a Segment, SGL1 a Data
+                Block, ranges past the end and ending exactly there, every list fault
+                (no task, with a range past the end in half of them), and a list whose
+                reads take 3,000 cycles while namespaces 1 to 3 split a PRP DSM, two
+                SGL DSMs and writes within 4,000 cycles
 sgl_throughput  48 SGL writes of 32 KiB, with SGL1 a Data Block and a Last Segment of
                 two Data Blocks
 ==============  =======================================================================
 
 The testbench also checks that list reads use the walker's and the resolver's IDs and
 stay inside the beats of their segments, and that no list read of a command is out at
-its split or at its last DMA response. SGL writes moved 63.1 bytes per cycle with SGL1 a
+its split or at its last DMA response. For an SGL DSM no read of its list or its range
+bytes may be out at its split, every range-list buffer must be returned, and none may be
+handed out while held. The expected result of an SGL DSM comes from the testbench's own
+walk of the list. SGL writes moved 63.1 bytes per cycle with SGL1 a
 Data Block and 61.6 with a Last Segment of two Data Blocks (simulator).
 
 Each SGL block also has a testbench of its own (``sgl_walk``, ``sgl_resolve``,

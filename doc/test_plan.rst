@@ -285,10 +285,11 @@ Tests
        that reads and writes through lists of one 64-byte Data Block per
        segment, with the same stimulus. Its p99 may grow at most 25%.
    * - sgl_dsm_split_ranges
-     - Deallocates over SGL with ranges split across Data Blocks beside
-       another namespace's deallocates over PRPs. It expects the planned
-       behaviour and is a known failure until Dataset Management over SGL is
-       built.
+     - Deallocates over SGL in namespace 1, their range lists laid over Data
+       Blocks of 4 to 12 bytes in segment chains, beside deallocates over
+       PRPs in namespace 2, four rounds of three ranges each. The used block
+       count and the read-back of both namespaces must show exactly the
+       deallocated chunks.
    * - sgl_early_error
      - Commands that fail early in their list while a list read of theirs is
        held slow. Every list read must return before the CQE's write address.
@@ -298,7 +299,8 @@ Tests
        byte outside the named pieces may change.
    * - sgl_psdt_opcodes
      - Every PSDT value with every opcode, with the statuses of the command
-       check table.
+       check table. A Dataset Management command with PSDT 01b or 10b
+       deallocates its range as one over PRPs does.
    * - sgl_list_errors
      - Every descriptor error in SGL1 (no effect), in the list during the walk
        at task creation (tasks before it complete) and at DMA time.
