@@ -280,7 +280,7 @@ S10 are its findings.
        read the ranges from that buffer. The check never waits on host
        memory, and a slow list holds only its own namespace's resolver
        queue.
-     - Unit: ``prp_dma_sgl`` ``sgl_dsm``. Top level:
+     - Unit: ``prp_dma_sgl`` ``sgl_dsm``, ``sgl_read`` ``lists``. Top level:
        ``sgl_dsm_split_ranges``, ``sgl_psdt_opcodes``.
    * - S5
      - A list read error between two pieces that share a buffer line frees

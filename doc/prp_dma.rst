@@ -415,4 +415,6 @@ Data Block and 61.6 with a Last Segment of two Data Blocks (simulator).
 
 Each SGL block also has a testbench of its own (``sgl_walk``, ``sgl_resolve``,
 ``sgl_read`` and ``sgl_write``, the last also for the write merge), with a reference of
-the walk or of the engine's bytes written from the rules.
+the walk or of the engine's bytes written from the rules. The ``sgl_read`` test
+``lists`` moves range lists of 16 to 4,096 bytes over every piece size, with marks and
+AXI errors, so that many of them end inside a line.

@@ -78,6 +78,10 @@ module tb_sgl_read;
   int done_ready_pct = 70;
   // 0 mixed, 1 long, 2 exactly 64 bytes, 3 dwords, 4 short
   int piece_mode = 0;
+  // Tasks are range-list moves: 16 to 4,096 bytes from line 0, which may end
+  // inside a line
+  bit list_tasks = 0;
+  int list_tail_lines = 0;
   bit aligned_tasks = 0;
   int tasks_left = 0;
   int no_values[$];
@@ -113,6 +117,7 @@ module tb_sgl_read;
   status_t task_mark_status[Ctxs];
   bit task_axi_error[Ctxs];
   bit task_taken_all[Ctxs];
+  dma_op_e task_op[Ctxs];
   longint task_offered_at[Ctxs];
   longint task_source[Ctxs][4096];
   bit task_written[Ctxs][64];
@@ -136,6 +141,10 @@ module tb_sgl_read;
       StsSglTypeInvalid,
       StsSglGranularity
   };
+
+  function automatic bit read_op(dma_op_e op);
+    return op == DmaToBuffer || op == DmaListToBuffer;
+  endfunction
 
   function automatic int pick_free_buf();
     int b;
@@ -192,6 +201,7 @@ module tb_sgl_read;
     task_mark[ctx] = 0;
     task_axi_error[ctx] = 0;
     task_taken_all[ctx] = 0;
+    task_op[ctx] = list_tasks ? DmaListToBuffer : DmaToBuffer;
     task_offered_at[ctx] = -1;
     for (int b = 0; b < 4096; b++) task_source[ctx][b] = NoSource;
     for (int l = 0; l < 64; l++) task_written[ctx][l] = 0;
@@ -219,7 +229,7 @@ module tb_sgl_read;
         p = '0;
         p.tag = tag_t'(tag);
         p.ns = ns_t'(ns);
-        p.op = DmaToBuffer;
+        p.op = task_op[ctx];
         p.buf_id = buf_id_t'(buf_id);
         p.buf_offset = 12'(position);
         p.last = 1'b1;
@@ -238,7 +248,7 @@ module tb_sgl_read;
       p = '0;
       p.tag = tag_t'(tag);
       p.ns = ns_t'(ns);
-      p.op = DmaToBuffer;
+      p.op = task_op[ctx];
       p.buf_id = buf_id_t'(buf_id);
       p.addr = new_page() + longint'(offset);
       p.length = 13'(piece_length);
@@ -261,6 +271,11 @@ module tb_sgl_read;
     int mark_at;
     length = 512 * int'(urand(1, 8));
     first_line = 8 * int'(urand(0, 8 - length / 512));
+    if (list_tasks) begin
+      length = 16 * int'(urand(1, 256));
+      first_line = 0;
+      if (length % 64 != 0) list_tail_lines++;
+    end
     mark_at = -1;
     if (mark_pct != 0 && urand(0, 99) < mark_pct) begin
       pieces_guess = piece_mode == 3 ? length / 4 : 4;
@@ -290,11 +305,11 @@ module tb_sgl_read;
         bit taken;
         bit free_context;
         taken = 0;
-        if (piece_ready[c] && (!piece_valid[c] || piece[c].op != DmaToBuffer)) begin
+        if (piece_ready[c] && (!piece_valid[c] || !read_op(piece[c].op))) begin
           $error("ready on context %0d without a read piece", c);
           errors++;
         end
-        if (piece_valid[c] && piece[c].op != DmaToBuffer) begin
+        if (piece_valid[c] && !read_op(piece[c].op)) begin
           if (other_wait[c] == 0) taken = 1;
           else other_wait[c]--;
         end
@@ -481,7 +496,12 @@ module tb_sgl_read;
             for (int b = 0; b < 64; b++) begin
               longint source;
               source = task_source[ctx][64*int'(cb_wr.line)+b];
-              if (source == NoSource) uncovered++;
+              // Bytes past a range list that ends inside its last line are
+              // undefined
+              if (source == NoSource) begin
+                if (64 * int'(cb_wr.line) + b < 64 * task_first_line[ctx] + task_length[ctx])
+                  uncovered++;
+              end
               else if (cb_wr.data[8*b+:8] != mem_rd(source)) bad_bytes++;
             end
             if (uncovered != 0 || bad_bytes != 0) begin
@@ -517,7 +537,7 @@ module tb_sgl_read;
             errors++;
           end
           if (want == StsSuccess) begin
-            for (int l = 0; l < task_length[ctx] / 64; l++) begin
+            for (int l = 0; l < (task_length[ctx] + 63) / 64; l++) begin
               if (!task_written[ctx][task_first_line[ctx]+l]) begin
                 $error("context %0d answered before line %0d was written", ctx,
                        task_first_line[ctx] + l);
@@ -629,6 +649,25 @@ module tb_sgl_read;
       run_random(mode == 3 ? 16 : 40);
     end
     piece_mode = 0;
+  endtask
+
+  // Range-list moves of every length in 16-byte steps over every piece size,
+  // with marks and AXI errors, beside tasks of other engines
+  task automatic test_lists();
+    list_tasks = 1;
+    for (int mode = 0; mode <= 4; mode++) begin
+      piece_mode = mode;
+      run_random(mode == 3 ? 16 : 60);
+    end
+    piece_mode = 0;
+    mark_pct = 20;
+    axi_error_pct = 4;
+    run_random(200);
+    list_tasks = 0;
+    if (list_tail_lines == 0 || tasks_failed == 0) begin
+      $error("no list ended inside a line or no list failed");
+      errors++;
+    end
   endtask
 
   // A mark in the middle of a line, then another namespace's task on the ID
@@ -797,6 +836,7 @@ module tb_sgl_read;
         end
       end
       "error_mark": test_error_mark();
+      "lists": test_lists();
       "throughput": test_throughput();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", test_name);
