@@ -700,6 +700,9 @@ list is touched. A Dataset Management command over SGL deallocates the ranges
 as it read them, and a range changed during that read can mix bytes of both
 versions.
 
+Firmware reports SGL support in the SGLS field of Identify Controller with the
+value given in the register header (see the register document).
+
 Dataset Management over SGL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -731,8 +734,8 @@ Range, and otherwise each whole chunk of every range becomes unmapped.
 
 Since the ranges are checked only after the list has been read whole, a list
 error wins over a range past the end, and a descriptor error wins over an AXI
-error on range bytes before it. Each of these outcomes has no effect at
-all, because no task has been created when they are found. Every read of the
+error on range bytes before it. None of these outcomes has any effect,
+because no task exists yet when they are found. Every read of the
 list, descriptors and range bytes alike, has returned before the command's
 CQE is written.
 
@@ -746,10 +749,7 @@ Commands of other namespaces, their Dataset Management commands over PRPs or
 SGLs included, go on.
 
 Without the deallocate attribute the command reads no list and completes
-with success, exactly as over PRPs.
-
-Firmware reports SGL support in the SGLS field of Identify Controller with the
-value given in the register header (see the register document).
+with success, as over PRPs.
 
 Requests that meet
 ------------------
