@@ -37,7 +37,8 @@ module cbg_sgl_resolve
 );
 
   localparam int unsigned CtxW = (Ctxs > 1) ? $clog2(Ctxs) : 1;
-  localparam int unsigned EntryW = $clog2(Cfg.NumTags);
+  // One waiting entry per tag, and one per namespace for its range-list move
+  localparam int unsigned EntryW = $clog2(Cfg.NumTags) + 1;
   localparam int unsigned NsCountW = $clog2(Ctxs + 1);
   localparam int unsigned BeatW = HostAddrW - 6;
   localparam int unsigned DescCountW = $clog2(SglTaskDescBound + 1);
@@ -106,6 +107,7 @@ module cbg_sgl_resolve
   logic           [  NsCountW-1:0] free_ctxs;
   logic           [  NsCountW-1:0] free_next;
   logic           [ Cfg.NumNs-1:0] start_allowed;
+  logic           [    EntryW-1:0] wait_entry;
 
   // Contexts
   ctx_state_e                      ctx_state       [     Ctxs];
@@ -177,6 +179,9 @@ module cbg_sgl_resolve
     else req_ready <= 1'b1;
   end
 
+  assign wait_entry = (req.op == DmaListToBuffer) ? {1'b1, (EntryW - 1)'(req.rec.ns)} :
+      {1'b0, (EntryW - 1)'(req.tag)};
+
   cbg_sgl_resolve_wait #(
       .Cfg      (Cfg),
       .payload_t(sgl_req_t)
@@ -185,7 +190,7 @@ module cbg_sgl_resolve
       .rst_n     (rst_n),
       .push_valid(req_valid && req_ready),
       .push_ns   (req.rec.ns),
-      .push_entry(EntryW'(req.tag)),
+      .push_entry(wait_entry),
       .push_data (req),
       .head_ready(head_ready),
       .pop_valid (start_fire),
@@ -444,7 +449,7 @@ module cbg_sgl_resolve
     s1_segment = desc_type == SglSegment || desc_type == SglLastSegment;
     s1_data_desc = desc_type == SglDataBlock;
     bad_type = s1_desc.subtype != SglSubAddress || desc_type > SglLastSegment ||
-        (desc_type == SglBitBucket && s1_in.op == DmaToBuffer);
+        (desc_type == SglBitBucket && (s1_in.op == DmaToBuffer || s1_in.op == DmaListToBuffer));
     bad_granularity = (s1_data_desc && (s1_desc.addr[1:0] != 2'd0 || s1_desc.length[1:0] != 2'd0)) ||
         (desc_type == SglBitBucket && s1_desc.length[1:0] != 2'd0);
     bad_segment = s1_segment && (s1_desc.addr[2:0] != 3'd0 || s1_desc.length[3:0] != 4'd0 ||

@@ -68,16 +68,3 @@ meet, Queues and resources) and the block meets that bound in the unit tests
 writes and is met (perf_read_isolation, 3.6% in Verilator). With the floods'
 bunches served fairly, the reader's p99 still grows past 25% on four seeds in
 the simulator and two in Verilator.
-
-## sgl_dsm_split_ranges
-
-- Stimulus: Dataset Management with the deallocate attribute and PSDT 01b or
-  10b, its range list laid over Data Blocks of 4 to 12 bytes, beside another
-  namespace's deallocates over PRPs.
-- Expected by the test: the ranges are deallocated and the command succeeds,
-  which is the planned behaviour (the range list moved into a chunk buffer of
-  the namespace's reservation and read from there).
-- Seen: Invalid Field in Command and no effect, in both simulators. This is
-  what the interface specification gives for this revision, because
-  Dataset Management over SGL is not built yet. The other namespace's
-  deallocates complete as expected.
