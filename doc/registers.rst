@@ -96,7 +96,35 @@ Offset  Register          Fields
 0x040   RING_ENTRIES_HI   ring_entries 39:32
 0x044   SLOT_POOL         admin_reserve (9:0), shared_slots (25:16)
 0x048   SHARED_POOL       shared_tags (8:0), shared_bufs (24:16)
+0x04C   BUILD             RO sgl (0), compress (1), NumEngines (15:8), NumTags (31:16)
 ======  ================  ==============================================================
+
+BUILD tells firmware what the block was built with, so that one firmware
+image can serve every configuration. It is a constant of the configuration
+and holds no state.
+
+=====  ==========  ==============================================================
+Bits   Field       Meaning
+=====  ==========  ==============================================================
+0      sgl         1 when SGL support is built (configuration field ``Sgl``)
+1      compress    reserved for compression, which is not built, and reads 0
+7:2                reserved, reads 0
+15:8   engines     number of SHA-256 engines (``NumEngines``)
+31:16  tags        number of digest table entries (``NumTags``), which is also
+                   the size of the constant-time hold store
+=====  ==========  ==============================================================
+
+The two shipped configurations read as follows.
+
+=============  ===  ========  =======  ====  ===========
+Configuration  sgl  compress  engines  tags  BUILD
+=============  ===  ========  =======  ====  ===========
+full           1    0         24       256   0x01001801
+layout         1    0         4        64    0x00400401
+=============  ===  ========  =======  ====  ===========
+
+Firmware should test the bits it needs and ignore the reserved ones, which
+later options will take.
 
 Status and controls
 -------------------
@@ -362,12 +390,13 @@ SGL support in Identify Controller
 ----------------------------------
 
 Firmware builds the Identify Controller page, so it also reports what the
-block accepts in SGLs. A block built with SGL support (configuration field
-``Sgl`` = 1) takes SGLs in Read, Write and Dataset Management commands, and
-firmware then reports SGLS (bytes 536 to 539 of the page) as 0x00050002,
-which the header gives as ``CBG_ID_CTRL_SGLS_VALUE``. A block built without
-SGL support fails every I/O command with PSDT other than 00b, and firmware
-reports SGLS as 0 so that the host uses PRPs only.
+block accepts in SGLs. It reads BUILD.sgl rather than relying on its own
+build. A block built with SGL support (BUILD.sgl = 1) takes SGLs in Read,
+Write and Dataset Management commands, and firmware then reports SGLS (bytes
+536 to 539 of the page) as 0x00050002, which the header gives as
+``CBG_ID_CTRL_SGLS_VALUE``. A block built without SGL support fails every
+I/O command with PSDT other than 00b, and firmware reports SGLS as 0 so that
+the host uses PRPs only.
 
 =====  =====  ===============================================================
 Bits   Value  Meaning

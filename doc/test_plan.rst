@@ -78,7 +78,8 @@ for the same seed.
        midstates (from per-domain salts through the libcrypto helper), formats
        the DRAM regions through the backdoor with a shuffled free ring, loads
        the ring, serves the mailbox (CC writes and admin commands: Create and
-       Delete I/O SQ and CQ, Set and Get Features for the queue count), stops
+       Delete I/O SQ and CQ, Set and Get Features for the queue count, and
+       Identify Controller with SGLS taken from the BUILD register), stops
        fetch, waits for idle and cleans the cache. It holds Asynchronous Event
        Requests and releases them without a CQE when CC.EN is cleared. On an
        error event it checks that CSTS.CFS is set and, unless a test says
@@ -362,6 +363,11 @@ Tests
        unique-write flood of domain 1 with an MSHR cap of 1. Both 99th
        percentiles and read rates are printed, and the percentile may grow
        at most 25%.
+   * - identify_controller
+     - Identify Controller into a host page filled with a pattern. SGLS
+       (bytes 536 to 539) must read 0x00050002 when the configuration builds
+       SGL support and 0 otherwise, and every other byte of the page must be
+       0, as the firmware model writes it.
    * - dram_errors
      - The DRAM model answers about one line access in a hundred, at most 16
        in all, with SLVERR or DECERR under mixed traffic. Only commands in
@@ -458,7 +464,8 @@ The reset tests (first_cycle_access, reset_mid_traffic and planned_reset)
 also check on every falling edge of a reset that each ready and valid output
 of the block is low, and every test checks that no control output is unknown
 out of reset and that valid payloads stay stable until ready. Every start-up
-also reads CAP, VS and the CSR identification registers,
+also reads CAP, VS and the CSR identification registers (BUILD against the
+configuration),
 and sends Set Features (number of queues) through the admin queue to check
 that firmware's dword 0 reaches the CQE. Every test ends with a quiescent
 check.

@@ -49,9 +49,18 @@ package cbg_regs_pkg;
   localparam reg_addr_t CsrRingEntriesHi = 16'h0040;
   localparam reg_addr_t CsrSlotPool = 16'h0044;
   localparam reg_addr_t CsrSharedPool = 16'h0048;
+  localparam reg_addr_t CsrBuild = 16'h004C;
 
   localparam logic [31:0] CsrIdValue = 32'h0043_4247;
   localparam logic [31:0] CsrVersionValue = 32'h0001_0000;
+
+  // BUILD fields, bit positions and widths
+  localparam int unsigned BuildSgl = 0;
+  localparam int unsigned BuildCompress = 1;
+  localparam int unsigned BuildEnginesLsb = 8;
+  localparam int unsigned BuildEnginesW = 8;
+  localparam int unsigned BuildTagsLsb = 16;
+  localparam int unsigned BuildTagsW = 16;
 
   // Status and control
   localparam reg_addr_t CsrStatus = 16'h0080;
@@ -169,5 +178,16 @@ package cbg_regs_pkg;
   localparam int unsigned QueueStride = 16;
 
   /* verilator lint_on UNUSEDPARAM */
+
+  // Compression is not built, so its bit stays 0
+  function automatic logic [31:0] build_value(logic sgl, logic [BuildEnginesW-1:0] engines,
+                                              logic [BuildTagsW-1:0] tags);
+    logic [31:0] value;
+    value = '0;
+    value[BuildSgl] = sgl;
+    value[BuildEnginesLsb+:BuildEnginesW] = engines;
+    value[BuildTagsLsb+:BuildTagsW] = tags;
+    return value;
+  endfunction
 
 endpackage

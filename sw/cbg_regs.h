@@ -47,8 +47,17 @@
 #define CBG_CSR_RING_ENTRIES_HI          0x0040u
 #define CBG_CSR_SLOT_POOL                0x0044u
 #define CBG_CSR_SHARED_POOL              0x0048u
+#define CBG_CSR_BUILD                    0x004Cu
 #define CBG_CSR_ID_VALUE                 0x00434247u
 #define CBG_CSR_VERSION_VALUE            0x00010000u
+
+/* BUILD fields, bit positions and widths */
+#define CBG_BUILD_SGL                    0u
+#define CBG_BUILD_COMPRESS               1u
+#define CBG_BUILD_ENGINES_LSB            8u
+#define CBG_BUILD_ENGINES_W              8u
+#define CBG_BUILD_TAGS_LSB               16u
+#define CBG_BUILD_TAGS_W                 16u
 
 /* Status and control */
 #define CBG_CSR_STATUS                   0x0080u
@@ -177,5 +186,11 @@
 #define CBG_CSR_NS_REG(n, r)      (CBG_CSR_NS + (n) * CBG_NS_STRIDE + (r))
 #define CBG_CSR_SQ_WORD(q, w)     (CBG_CSR_SQ_TABLE + (q) * CBG_QUEUE_STRIDE + 4u * (w))
 #define CBG_CSR_CQ_WORD(q, w)     (CBG_CSR_CQ_TABLE + (q) * CBG_QUEUE_STRIDE + 4u * (w))
+
+/* BUILD field values */
+#define CBG_BUILD_FIELD(value, lsb, width) (((value) >> (lsb)) & ((1u << (width)) - 1u))
+#define CBG_BUILD_HAS_SGL(value)  CBG_BUILD_FIELD(value, CBG_BUILD_SGL, 1u)
+#define CBG_BUILD_ENGINES(value)  CBG_BUILD_FIELD(value, CBG_BUILD_ENGINES_LSB, CBG_BUILD_ENGINES_W)
+#define CBG_BUILD_TAGS(value)     CBG_BUILD_FIELD(value, CBG_BUILD_TAGS_LSB, CBG_BUILD_TAGS_W)
 
 #endif

@@ -5,6 +5,14 @@ class cbg_fw_model;
   localparam int unsigned StatusCleanBusy = 1;
   localparam int unsigned MboxSqePending = 0;
   localparam int unsigned MboxCplFull = 15;
+  localparam int unsigned MboxLineBusy = 16;
+  localparam int unsigned DmaStatusBusy = 0;
+  localparam int unsigned DmaStatusDone = 1;
+  localparam int unsigned DmaToHost = 16;
+  localparam int unsigned LinesPerPage = 64;
+  localparam logic [7:0] AdminIdentify = 8'h06;
+  localparam logic [7:0] CnsController = 8'h01;
+  localparam int unsigned SglsByte = 536;
   localparam int unsigned CstsCfs = 1;
   localparam logic [7:0] AdminAsyncEvent = 8'h0c;
   localparam int unsigned CtShareReset = cbg_pkg::CbgCfgFull.NumTags / 16;
@@ -23,6 +31,10 @@ class cbg_fw_model;
   int unsigned events_seen[int unsigned];
   bit controller_enabled;
   logic [31:0] cc;
+
+  // BUILD as read at start-up, the only source of what the block was built with
+  logic [31:0] build;
+  int unsigned identify_sent;
 
   // Fatal status seen with each error event, and cleared again when asked
   bit clear_cfs = 1;
@@ -246,7 +258,20 @@ class cbg_fw_model;
     if (value !== 32'h0043_4247) $error("firmware: ID reads %h, expected 00434247", value);
     read(cbg_regs_pkg::CsrVersion, value);
     if (value !== 32'h0001_0000) $error("firmware: VERSION reads %h, expected 00010000", value);
+    read(cbg_regs_pkg::CsrBuild, build);
+    if (build !== expected_build()) begin
+      $error("firmware: BUILD reads %h, expected %h", build, expected_build());
+    end
   endtask
+
+  // The top level always builds the full configuration, and cfg.sgl follows its Sgl field
+  function logic [31:0] expected_build();
+    return {16'(cbg_pkg::CbgCfgFull.NumTags), 8'(cbg_pkg::CbgCfgFull.NumEngines), 7'd0, cfg.sgl};
+  endfunction
+
+  function logic [31:0] sgls_value();
+    return build[cbg_regs_pkg::BuildSgl] ? cbg_regs_pkg::IdCtrlSglsValue : 32'h0;
+  endfunction
 
   // Admin queue pair from the host's AQA, ASQ and ACQ once CC.EN is set
   task enable_controller();
@@ -405,8 +430,41 @@ class cbg_fw_model;
         if (entry.cdw10[7:0] == 8'h07) dw0 = {16'd127, 16'd127};
         else result = {3'd0, 8'h02};
       end
+      AdminIdentify: begin
+        if (entry.cdw10[7:0] == CnsController) send_identify_controller(entry, result);
+        else result = {3'd0, 8'h02};
+      end
       default: result = cbg_pkg::StsInvalidOpcode;
     endcase
+  endtask
+
+  // Identify Controller page with SGLS filled in and every other byte 0. The
+  // staging line is cleared first, because it still holds whatever was last
+  // written or read through it.
+  task send_identify_controller(cbg_pkg::sqe_t entry, output cbg_pkg::status_t result);
+    int unsigned sgls_line = SglsByte / 64;
+    logic [15:0] sgls_addr = 16'(cbg_regs_pkg::CsrLineDword + (SglsByte % 64));
+    logic [31:0] status;
+
+    for (int word = 0; word < 16; word++) write(16'(cbg_regs_pkg::CsrLineDword + 4 * word), 0);
+    for (int line = 0; line < LinesPerPage; line++) begin
+      if (line == sgls_line) write(sgls_addr, sgls_value());
+      write(cbg_regs_pkg::CsrLineWrite, line);
+      do begin
+        read(cbg_regs_pkg::CsrMboxStatus, status);
+      end while (status[MboxLineBusy]);
+      if (line == sgls_line) write(sgls_addr, 0);
+    end
+
+    write64(cbg_regs_pkg::CsrDmaPrp1Lo, entry.prp1);
+    write64(cbg_regs_pkg::CsrDmaPrp2Lo, entry.prp2);
+    write(cbg_regs_pkg::CsrDmaCtrl, (1 << DmaToHost) | 4096);
+    write(cbg_regs_pkg::CsrDmaStart, 1);
+    do begin
+      read(cbg_regs_pkg::CsrDmaStatus, status);
+    end while (status[DmaStatusBusy] || !status[DmaStatusDone]);
+    result = status[26:16];
+    identify_sent++;
   endtask
 
   task wait_sq_drained(int unsigned qid);

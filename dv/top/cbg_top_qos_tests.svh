@@ -51,6 +51,7 @@
       "statistics": statistics();
       "cache_partition": cache_partition();
       "mshr_cap_isolation": mshr_cap_isolation();
+      "identify_controller": identify_controller();
       default: found = 1'b0;
     endcase
   endtask
@@ -1153,3 +1154,29 @@
     end
     env.quiesce_and_check();
   endtask
+
+  // Identify Controller from the firmware model, whose SGLS follows BUILD.sgl.
+  // The page is filled first, so that every byte the model leaves 0 must have
+  // been written.
+  task identify_controller();
+    logic [31:0] dw0;
+    longint unsigned page;
+    logic [31:0] expected = env.cfg.sgl ? cbg_regs_pkg::IdCtrlSglsValue : 32'h0;
+    int unsigned nonzero = 0;
+    env.bring_up(1);
+    page = env.mem.alloc_page();
+    env.mem.fill_page(page, 64'hA5A5_A5A5_A5A5_A5A5);
+    env.host.mark_writable(page, 4096, 1);
+    env.admin(8'h06, 32'h0000_0001, 32'h0, page, dw0);
+    expect_equal("SGLS", env.mem.read_dword(page + 536), expected);
+    for (int offset = 0; offset < 4096; offset += 4) begin
+      if (offset != 536 && env.mem.read_dword(page + offset) != 0) nonzero++;
+    end
+    expect_equal("nonzero dwords besides SGLS", nonzero, 0);
+    expect_equal("Identify pages sent", env.fw.identify_sent, 1);
+    env.host.mark_writable(page, 4096, 0);
+    env.mem.free_page(page);
+    env.write_chunks(1, 1, 0, '{unique_content()});
+    env.quiesce_and_check();
+  endtask
+

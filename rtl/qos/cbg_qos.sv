@@ -122,6 +122,9 @@ module cbg_qos
   localparam int unsigned EarlyCountW = 16;
   localparam int unsigned CounterIndexW = 4;
   localparam int unsigned StatW = 48;
+  localparam logic [31:0] BuildValue = build_value(
+      Cfg.Sgl != 0, BuildEnginesW'(Cfg.NumEngines), BuildTagsW'(Cfg.NumTags)
+  );
 
   // Byte strobes are ignored because firmware and host write whole dwords
   logic unused_strobes;
@@ -686,6 +689,7 @@ module cbg_qos
         CsrVersion: read_data = CsrVersionValue;
         CsrSizes0: read_data = {16'(Cfg.NumSlots), 16'(Cfg.NumQueues)};
         CsrSizes1: read_data = {16'(Cfg.NumBufs), 8'(Cfg.NumDomains), 8'(Cfg.NumNs)};
+        CsrBuild: read_data = BuildValue;
         CsrGlbCtrl:
         read_data = {
           20'b0,

@@ -12,6 +12,11 @@ module tb_qos;
   // Reset share of every domain, a sixteenth of the 256-entry store
   localparam int CtShareReset = 16;
 
+  // BUILD as documented: SGL (0), compression (1, not built), engines (15:8), tags (31:16)
+  localparam logic [31:0] BuildExpected = {
+    16'(Cfg.NumTags), 8'(Cfg.NumEngines), 6'b0, 1'b0, Cfg.Sgl != 0
+  };
+
   string test_name;
   int unsigned seed = 0;
   int errors = 0;
@@ -300,6 +305,7 @@ module tb_qos;
     add_reg(CsrVersion, 32'h0, RegRo, CsrVersionValue);
     add_reg(CsrSizes0, 32'h0, RegRo, {16'd1024, 16'd129});
     add_reg(CsrSizes1, 32'h0, RegRo, {16'd256, 8'd16, 8'd32});
+    add_reg(CsrBuild, 32'h0, RegRo, BuildExpected);
     add_reg(CsrGlbCtrl, 32'h0000_0F77);
     add_reg(CsrGlbWrr, 32'h00FF_FFFF);
     add_reg(CsrIndexBaseLo, 32'hFFFF_FFFF);
@@ -522,6 +528,9 @@ module tb_qos;
     if (data !== 0) fail("unmapped CSR reads nonzero");
     mgmt_read(CsrId, data);
     if (data !== CsrIdValue) fail("ID changed");
+    mgmt_write(CsrBuild, ~BuildExpected);
+    mgmt_read(CsrBuild, data);
+    if (data !== BuildExpected) fail($sformatf("BUILD reads %h after a write", data));
 
     // Status, sq_count and firmware pulses
     {slots_idle, tasks_idle, dma_idle, cq_idle, sha_idle, backend_idle, cache_idle} = 7'h7F;

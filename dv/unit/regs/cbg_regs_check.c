@@ -11,6 +11,8 @@
 extern "C" {
 int cbg_regs_compare(const char *package_name, long long value);
 int cbg_regs_finish(const char *package_path, const char *header_path);
+void cbg_regs_build_decode(unsigned value, unsigned *sgl, unsigned *compress, unsigned *engines,
+                           unsigned *tags, unsigned *other);
 }
 #endif
 
@@ -60,8 +62,15 @@ static struct header_entry entries[] = {
     ENTRY(CBG_CSR_RING_ENTRIES_HI),
     ENTRY(CBG_CSR_SLOT_POOL),
     ENTRY(CBG_CSR_SHARED_POOL),
+    ENTRY(CBG_CSR_BUILD),
     ENTRY(CBG_CSR_ID_VALUE),
     ENTRY(CBG_CSR_VERSION_VALUE),
+    ENTRY(CBG_BUILD_SGL),
+    ENTRY(CBG_BUILD_COMPRESS),
+    ENTRY(CBG_BUILD_ENGINES_LSB),
+    ENTRY(CBG_BUILD_ENGINES_W),
+    ENTRY(CBG_BUILD_TAGS_LSB),
+    ENTRY(CBG_BUILD_TAGS_W),
     ENTRY(CBG_CSR_STATUS),
     ENTRY(CBG_CSR_SQ_COUNT_QID),
     ENTRY(CBG_CSR_SQ_COUNT),
@@ -240,4 +249,17 @@ int cbg_regs_finish(const char *package_path, const char *header_path) {
   problems += scan(package_path, "^[[:space:]]*localparam[^=]*[[:space:]]([A-Z][A-Za-z0-9]*)[[:space:]]*=", 0);
   problems += scan(header_path, "^#define[[:space:]]+(CBG_[A-Z0-9_]+)[[:space:]]+[^[:space:]]", 1);
   return problems;
+}
+
+/* BUILD as firmware reads it. other keeps every bit that no field claims. */
+void cbg_regs_build_decode(unsigned value, unsigned *sgl, unsigned *compress, unsigned *engines,
+                           unsigned *tags, unsigned *other) {
+  unsigned claimed = (1u << CBG_BUILD_SGL) | (1u << CBG_BUILD_COMPRESS) |
+                     (((1u << CBG_BUILD_ENGINES_W) - 1u) << CBG_BUILD_ENGINES_LSB) |
+                     (((1u << CBG_BUILD_TAGS_W) - 1u) << CBG_BUILD_TAGS_LSB);
+  *sgl = CBG_BUILD_HAS_SGL(value);
+  *compress = CBG_BUILD_FIELD(value, CBG_BUILD_COMPRESS, 1u);
+  *engines = CBG_BUILD_ENGINES(value);
+  *tags = CBG_BUILD_TAGS(value);
+  *other = value & ~claimed;
 }

@@ -10,6 +10,14 @@ module tb_regs;
     input string package_path,
     input string header_path
   );
+  import "DPI-C" function void cbg_regs_build_decode(
+    input  int unsigned value,
+    output int unsigned sgl,
+    output int unsigned compress,
+    output int unsigned engines,
+    output int unsigned tags,
+    output int unsigned other
+  );
 
   string test_name;
   string package_path;
@@ -23,6 +31,21 @@ module tb_regs;
       errors++;
     end else if (result == 2) begin
       $error("%s differs between the package and the header", name);
+      errors++;
+    end
+  endfunction
+
+  // The RTL's BUILD value of a configuration, taken apart with the header's macros
+  function automatic void check_build(string name, cbg_pkg::cbg_cfg_t cfg);
+    int unsigned sgl, compress, engines, tags, other;
+    logic [31:0] value = build_value(
+        cfg.Sgl != 0, BuildEnginesW'(cfg.NumEngines), BuildTagsW'(cfg.NumTags)
+    );
+    cbg_regs_build_decode(value, sgl, compress, engines, tags, other);
+    if (sgl != cfg.Sgl || compress != 0 || engines != cfg.NumEngines || tags != cfg.NumTags ||
+        other != 0) begin
+      $error("%s BUILD %h decodes to sgl %0d, compress %0d, engines %0d, tags %0d, other %h", name,
+             value, sgl, compress, engines, tags, other);
       errors++;
     end
   endfunction
@@ -74,8 +97,15 @@ module tb_regs;
     check("CsrRingEntriesHi", 64'(CsrRingEntriesHi));
     check("CsrSlotPool", 64'(CsrSlotPool));
     check("CsrSharedPool", 64'(CsrSharedPool));
+    check("CsrBuild", 64'(CsrBuild));
     check("CsrIdValue", 64'(CsrIdValue));
     check("CsrVersionValue", 64'(CsrVersionValue));
+    check("BuildSgl", 64'(BuildSgl));
+    check("BuildCompress", 64'(BuildCompress));
+    check("BuildEnginesLsb", 64'(BuildEnginesLsb));
+    check("BuildEnginesW", 64'(BuildEnginesW));
+    check("BuildTagsLsb", 64'(BuildTagsLsb));
+    check("BuildTagsW", 64'(BuildTagsW));
     check("CsrStatus", 64'(CsrStatus));
     check("CsrSqCountQid", 64'(CsrSqCountQid));
     check("CsrSqCount", 64'(CsrSqCount));
@@ -175,6 +205,9 @@ module tb_regs;
     check("CsrSqTable", 64'(CsrSqTable));
     check("CsrCqTable", 64'(CsrCqTable));
     check("QueueStride", 64'(QueueStride));
+
+    check_build("full", cbg_pkg::CbgCfgFull);
+    check_build("layout", cbg_pkg::CbgCfgLayout);
 
     // Names on either side that the list above did not cover
     errors += cbg_regs_finish(package_path, header_path);
