@@ -96,13 +96,18 @@ $(foreach config,$(CONFIGS),elab-$(config)): elab-%:
 # that make -j spreads the runs of all testbenches over the cores. A result
 # file holds one line: PASS, FAIL, KNOWN (a listed known failure that failed)
 # or FIXED (one that passed), then simulator, testbench, test, seed and rc.
-test_lines = $(shell awk 'NF && $$1 !~ /^\#/ { n++; print n }' $(call tb_dir,$(1))/tests.txt 2>/dev/null)
+# A line that carries +simulator=NAME runs in that simulator only. The test
+# plan gives the reason for each such line, and the testbench ignores the
+# plusarg.
+test_lines = $(shell awk -v sim=$(2) 'NF && $$1 !~ /^\#/ { n++; only = ""; \
+	for (i = 3; i <= NF; i++) if ($$i ~ /^\+simulator=/) only = substr($$i, 12); \
+	if (only == "" || only == sim) print n }' $(call tb_dir,$(1))/tests.txt 2>/dev/null)
 # The testbenches that take longest to compile start first, the top level
 # ahead of all
 TEST_FIRST := top sq_fetch sq_fetch_sgl index
 TEST_ORDER := $(foreach tb,$(TEST_FIRST),$(filter $(tb),$(TESTBENCHES))) $(filter-out $(TEST_FIRST),$(TESTBENCHES))
 TEST_IDS := $(foreach sim,$(SIMULATORS),$(foreach tb,$(TEST_ORDER),\
-	$(foreach line,$(or $(call test_lines,$(tb)),0),$(sim)/$(tb)/$(line))))
+	$(foreach line,$(or $(call test_lines,$(tb),$(sim)),0),$(sim)/$(tb)/$(line))))
 TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TEST_IDS)))
 
 # Build of one testbench; the stamp says ok or failed, so its tests still run

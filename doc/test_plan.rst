@@ -585,6 +585,24 @@ Every target is met. The block completes about 23.3 bytes per cycle in the
 throughput and fairness tests, and the shares follow the dispatcher's weights
 in both fairness variants.
 
+Lines run in one simulator
+--------------------------
+
+Every line of ``dv/top/tests.txt`` runs in Verilator and in the simulator,
+except the lines that carry ``+simulator=verilator``. Each of these repeats a
+test that also runs in both simulators, with another seed and one of the
+slave ready modes above: random_mixed with seeds 14 to 19, write_fua 34,
+flush_durable 35, fua_flush_random 76 and 77, and sgl_random 2. Both
+simulators draw the same stimulus from a seed, so what the second simulator
+adds to a line is a check of what depends on the simulator, which is the
+handling of unknown values out of the random start state and the order of
+events between the testbench and the design. The base lines (random_mixed 11
+to 13, write_fua 32, flush_durable 33, fua_flush_random 73 and sgl_random 1)
+check that in both simulators, and a ready mode changes neither the reset
+nor the start state, only the cycles in which a slave raises its readies.
+We keep these lines in Verilator because its runs give the coverage data.
+Every test that measures a requirement's target runs in both simulators.
+
 Cover points
 ------------
 
