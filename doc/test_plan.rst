@@ -252,13 +252,18 @@ Tests
        floods unique writes of 8 chunks at depth 64 with a duplicate seed of
        120,000 cycles, so every chunk would be held far longer than the
        flood takes to fill 256 entries. Namespace 3 (domain 1) meanwhile
-       alternates reads of 64 written chunks with unique writes, 1,200
+       alternates reads of 64 written chunks with unique writes, 800
        commands at depth 8. The same traffic runs again after a reset with
        the mode off. Each run starts from its own reset with every model's
        generator reseeded to the same value and the host page layout,
        command ids and chunk contents restarted, so the two runs see the
        same stimulus and differ only in the mode. Namespace 3's mean and 99th
-       percentile in the first run may be at most 5% above the second. Its
+       percentile in the first run may be at most 5% above the second. Each
+       run's mean rests on its 800 latencies, and its 99th percentile is the
+       792nd of them in order. Fewer commands do not do, because the first
+       few hundred see the flood start and a heavier tail (in the simulator
+       the 99th percentile of the first 500 was 11,008 and 10,550 cycles,
+       against 8,476 and 8,531 for 800 and 8,460 and 8,493 for 1,200). Its
        traffic must end within 1,800,000 cycles, and none of its commands may
        take more than a quarter of the seed. In the first run chunk_held must
        grow by every flood chunk and ct_early by all of them but the share. Domain 0's

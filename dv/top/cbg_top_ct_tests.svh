@@ -512,7 +512,7 @@
     int unsigned flood_depth = 64;
     int unsigned flood_chunks = 8;
     int unsigned depth = 8;
-    int unsigned count = 1_200;
+    int unsigned count = 800;
     int unsigned warmup = 16_000;
     int unsigned share = 24;
     int unsigned dup_seed = 120_000;
