@@ -260,10 +260,11 @@ Tests
        same stimulus and differ only in the mode. Namespace 3's mean and 99th
        percentile in the first run may be at most 5% above the second. Each
        run's mean rests on its 800 latencies, and its 99th percentile is the
-       792nd of them in order. Fewer commands do not do, because the first
-       few hundred see the flood start and a heavier tail (in the simulator
-       the 99th percentile of the first 500 was 11,008 and 10,550 cycles,
-       against 8,476 and 8,531 for 800 and 8,460 and 8,493 for 1,200). Its
+       792nd of them in order. Fewer commands are not enough, because the
+       first few hundred see the flood start and a heavier tail (in the
+       simulator the 99th percentile of the first 500 was 11,008 and 10,550
+       cycles, against 8,476 and 8,531 for 800 and 8,460 and 8,493 for
+       1,200). Its
        traffic must end within 1,800,000 cycles, and none of its commands may
        take more than a quarter of the seed. In the first run chunk_held must
        grow by every flood chunk and ct_early by all of them but the share. Domain 0's
