@@ -42,9 +42,10 @@ VERILATOR_O1_TESTBENCHES ?= top backend common cq_post formal_sva map_ref meta_c
 	sha_farm
 # The sq_fetch pair compiles at -O0, because its testbench becomes one
 # coroutine of about 180,000 lines. Built side by side on a loaded machine,
-# sq_fetch took 662 CPU seconds at -Os, 489 at -O1 and 133 at -O0, and its 32
-# tests took 36 CPU seconds at -Os and 133 at -O0. Every test of both
-# testbenches wrote the same coverage data at -Os and -O0.
+# sq_fetch took 662 CPU seconds at -Os, 489 at -O1 and 133 at -O0 (sq_fetch_sgl
+# 657 at -Os and 133 at -O0), and its 32 tests took 36 CPU seconds at -Os and
+# 133 at -O0. Every test of both testbenches wrote the same coverage data at
+# -Os and -O0.
 VERILATOR_O0_TESTBENCHES ?= sq_fetch sq_fetch_sgl
 verilator_opt = -MAKEFLAGS "OPT_FAST=$(if $(filter $(1),$(VERILATOR_O0_TESTBENCHES)),-O0,$(if \
 	$(filter $(1),$(VERILATOR_O1_TESTBENCHES)),-O1,-Os))"
