@@ -40,7 +40,15 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique 
 # other stimulus from the same seed at -O0).
 VERILATOR_O1_TESTBENCHES ?= top backend common cq_post formal_sva map_ref meta_cache models qos regs \
 	sha_farm
-verilator_opt = -MAKEFLAGS "OPT_FAST=$(if $(filter $(1),$(VERILATOR_O1_TESTBENCHES)),-O1,-Os)"
+# The sq_fetch pair compiles at -O0, because its testbench becomes one
+# coroutine of about 180,000 lines. Built side by side on a loaded machine,
+# sq_fetch took 662 CPU seconds at -Os, 489 at -O1 and 133 at -O0 (sq_fetch_sgl
+# 657 at -Os and 133 at -O0), and its 32 tests took 36 CPU seconds at -Os and
+# 133 at -O0. Every test of both testbenches wrote the same coverage data at
+# -Os and -O0.
+VERILATOR_O0_TESTBENCHES ?= sq_fetch sq_fetch_sgl
+verilator_opt = -MAKEFLAGS "OPT_FAST=$(if $(filter $(1),$(VERILATOR_O0_TESTBENCHES)),-O0,$(if \
+	$(filter $(1),$(VERILATOR_O1_TESTBENCHES)),-O1,-Os))"
 # Verilator's runtime library is the same in every testbench build, so a
 # compiler cache in the build folder compiles it once. The precompiled headers
 # stay out of the cache because of their size (over 100 MB for the top level).
@@ -96,13 +104,18 @@ $(foreach config,$(CONFIGS),elab-$(config)): elab-%:
 # that make -j spreads the runs of all testbenches over the cores. A result
 # file holds one line: PASS, FAIL, KNOWN (a listed known failure that failed)
 # or FIXED (one that passed), then simulator, testbench, test, seed and rc.
-test_lines = $(shell awk 'NF && $$1 !~ /^\#/ { n++; print n }' $(call tb_dir,$(1))/tests.txt 2>/dev/null)
+# A line that carries +simulator=NAME runs in that simulator only. The test
+# plan gives the reason for each such line, and the testbench ignores the
+# plusarg.
+test_lines = $(shell awk -v sim=$(2) 'NF && $$1 !~ /^\#/ { n++; only = ""; \
+	for (i = 3; i <= NF; i++) if ($$i ~ /^\+simulator=/) only = substr($$i, 12); \
+	if (only == "" || only == sim) print n }' $(call tb_dir,$(1))/tests.txt 2>/dev/null)
 # The testbenches that take longest to compile start first, the top level
 # ahead of all
 TEST_FIRST := top sq_fetch sq_fetch_sgl index
 TEST_ORDER := $(foreach tb,$(TEST_FIRST),$(filter $(tb),$(TESTBENCHES))) $(filter-out $(TEST_FIRST),$(TESTBENCHES))
 TEST_IDS := $(foreach sim,$(SIMULATORS),$(foreach tb,$(TEST_ORDER),\
-	$(foreach line,$(or $(call test_lines,$(tb)),0),$(sim)/$(tb)/$(line))))
+	$(foreach line,$(or $(call test_lines,$(tb),$(sim)),0),$(sim)/$(tb)/$(line))))
 TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TEST_IDS)))
 
 # Build of one testbench; the stamp says ok or failed, so its tests still run

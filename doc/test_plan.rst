@@ -78,7 +78,8 @@ for the same seed.
        midstates (from per-domain salts through the libcrypto helper), formats
        the DRAM regions through the backdoor with a shuffled free ring, loads
        the ring, serves the mailbox (CC writes and admin commands: Create and
-       Delete I/O SQ and CQ, Set and Get Features for the queue count), stops
+       Delete I/O SQ and CQ, Set and Get Features for the queue count, and
+       Identify Controller with SGLS taken from the BUILD register), stops
        fetch, waits for idle and cleans the cache. It holds Asynchronous Event
        Requests and releases them without a CQE when CC.EN is cleared. On an
        error event it checks that CSTS.CFS is set and, unless a test says
@@ -268,13 +269,19 @@ Tests
        floods unique writes of 8 chunks at depth 64 with a duplicate seed of
        120,000 cycles, so every chunk would be held far longer than the
        flood takes to fill 256 entries. Namespace 3 (domain 1) meanwhile
-       alternates reads of 64 written chunks with unique writes, 1,200
+       alternates reads of 64 written chunks with unique writes, 800
        commands at depth 8. The same traffic runs again after a reset with
        the mode off. Each run starts from its own reset with every model's
        generator reseeded to the same value and the host page layout,
        command ids and chunk contents restarted, so the two runs see the
        same stimulus and differ only in the mode. Namespace 3's mean and 99th
-       percentile in the first run may be at most 5% above the second. Its
+       percentile in the first run may be at most 5% above the second. Each
+       run's mean rests on its 800 latencies, and its 99th percentile is the
+       792nd of them in order. Fewer commands are not enough, because the
+       first few hundred see the flood start and a heavier tail (in the
+       simulator the 99th percentile of the first 500 was 11,008 and 10,550
+       cycles, against 8,476 and 8,531 for 800 and 8,460 and 8,493 for
+       1,200). Its
        traffic must end within 1,800,000 cycles, and none of its commands may
        take more than a quarter of the seed. In the first run chunk_held must
        grow by every flood chunk and ct_early by all of them but the share. Domain 0's
@@ -399,6 +406,11 @@ Tests
        unique-write flood of domain 1 with an MSHR cap of 1. Both 99th
        percentiles and read rates are printed, and the percentile may grow
        at most 25%.
+   * - identify_controller
+     - Identify Controller into a host page filled with a pattern. SGLS
+       (bytes 536 to 539) must read 0x00050002 when the configuration builds
+       SGL support and 0 otherwise, and every other byte of the page must be
+       0, as the firmware model writes it.
    * - dram_errors
      - The DRAM model answers about one line access in a hundred, at most 16
        in all, with SLVERR or DECERR under mixed traffic. Only commands in
@@ -501,7 +513,8 @@ The reset tests (first_cycle_access, reset_mid_traffic and planned_reset)
 also check on every falling edge of a reset that each ready and valid output
 of the block is low, and every test checks that no control output is unknown
 out of reset and that valid payloads stay stable until ready. Every start-up
-also reads CAP, VS and the CSR identification registers,
+also reads CAP, VS and the CSR identification registers (BUILD against the
+configuration),
 and sends Set Features (number of queues) through the admin queue to check
 that firmware's dword 0 reaches the CQE. Every test ends with a quiescent
 check.
@@ -632,6 +645,26 @@ moved, the chunk buffers must be written at 21 bytes per cycle or more. The
 walker's own testbench ``sgl_walk`` covers the prefetch in ``prefetch``,
 ``prefetch_end`` and ``prefetch_ids``, as the document "PRP walking and host
 data movement" describes.
+
+Lines run in one simulator
+--------------------------
+
+Every line of ``dv/top/tests.txt`` runs in Verilator and in the simulator,
+except the lines that carry ``+simulator=verilator``. Each of these repeats a
+test that also runs in both simulators, with another seed and one of the
+slave ready modes above: random_mixed with seeds 14 to 20, write_fua 34 and
+36, flush_durable 35 and 37, fua_flush_random 76 to 78, and sgl_random 2 and
+3 (the lines with seeds 20, 36, 37, 78 and 3 run both ports in the strict
+mode ``aw_with_own_w``). Both
+simulators draw the same stimulus from a seed, so what the second simulator
+adds to a line is a check of what depends on the simulator, which is the
+handling of unknown values out of the random start state and the order of
+events between the testbench and the design. The base lines (random_mixed 11
+to 13, write_fua 32, flush_durable 33, fua_flush_random 73 and sgl_random 1)
+check that in both simulators, and a ready mode changes neither the reset
+nor the start state, only the cycles in which a slave raises its readies.
+We keep these lines in Verilator because its runs give the coverage data.
+Every test that measures a requirement's target runs in both simulators.
 
 Cover points
 ------------
