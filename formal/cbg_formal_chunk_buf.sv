@@ -31,7 +31,9 @@ module cbg_formal_chunk_buf
       MaxBurst: 1,
       AdminSlots: 1,
       DramIdW: 2,
-      Sgl: 0
+      Sgl: 0,
+      NumLz4: 1,
+      NumLz4Dec: 1
   };
 
   glb_cfg_t                     glb_cfg;

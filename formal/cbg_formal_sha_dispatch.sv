@@ -33,7 +33,9 @@ module cbg_formal_sha_dispatch
       MaxBurst: 1,
       AdminSlots: 1,
       DramIdW: 2,
-      Sgl: 0
+      Sgl: 0,
+      NumLz4: 1,
+      NumLz4Dec: 1
   };
 
   // Namespaces 0 and 1 share domain 0, and weight 0 counts as 1

@@ -23,6 +23,8 @@ package cbg_pkg;
     int unsigned AdminSlots;
     int unsigned DramIdW;
     int unsigned Sgl;
+    int unsigned NumLz4;
+    int unsigned NumLz4Dec;
   } cbg_cfg_t;
 
   localparam cbg_cfg_t CbgCfgFull = '{
@@ -41,7 +43,9 @@ package cbg_pkg;
       MaxBurst: 8,
       AdminSlots: 8,
       DramIdW: 6,
-      Sgl: 1
+      Sgl: 1,
+      NumLz4: 24,
+      NumLz4Dec: 8
   };
 
   localparam cbg_cfg_t CbgCfgLayout = '{
@@ -60,7 +64,9 @@ package cbg_pkg;
       MaxBurst: 8,
       AdminSlots: 8,
       DramIdW: 6,
-      Sgl: 1
+      Sgl: 1,
+      NumLz4: 4,
+      NumLz4Dec: 2
   };
 
   // Field widths are fixed at the full configuration's sizes so that every
@@ -506,6 +512,25 @@ package cbg_pkg;
     tag_t    tag;
     digest_t digest;
   } sha_rsp_t;
+
+  // cbg_lz4
+  localparam int unsigned Lz4MaxBytes = 3584;
+  localparam int unsigned Lz4LenW = 12;
+  typedef logic [Lz4LenW-1:0] lz4_len_t;
+
+  typedef struct packed {
+    tag_t    tag;
+    buf_id_t buf_id;
+    ns_t     ns;
+    dom_t    domain;
+    logic    fixed_time;
+  } lz4_req_t;
+
+  typedef struct packed {
+    tag_t     tag;
+    logic     raw;
+    lz4_len_t length;
+  } lz4_rsp_t;
 
   // Index location of a block: none, bucket slot, or overflow slot
   typedef enum logic [1:0] {

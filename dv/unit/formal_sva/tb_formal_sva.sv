@@ -411,7 +411,9 @@ module tb_formal_sva;
       MaxBurst: 1,
       AdminSlots: 1,
       DramIdW: 2,
-      Sgl: 0
+      Sgl: 0,
+      NumLz4: 1,
+      NumLz4Dec: 1
   };
 
   logic     sha_req_valid;
