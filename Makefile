@@ -27,7 +27,7 @@ VERILATOR ?= verilator
 VERILATOR_JOBS ?= 2
 VERILATOR_TOP_JOBS ?= 6
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	-LDFLAGS -lcrypto
+	-LDFLAGS "-lcrypto -llz4"
 # These testbenches compile at -O1, which takes less than half the time of
 # Verilator's -Os on the top level, for top-level tests that run about 6%
 # longer. Every test of the unit testbenches listed, and ten of the top
