@@ -13,7 +13,7 @@ module tb_lz4;
   localparam int unsigned MaxBytes = Lz4MaxBytes;
   localparam int unsigned FixedCycles = cbg_lz4_pkg::FixedCycles;
   localparam int unsigned FairNs = 4;
-  localparam int unsigned NumKinds = 8;
+  localparam int unsigned NumKinds = 9;
   localparam int unsigned Vocabulary = 80;
 
   typedef bit [ChunkBytes*8-1:0] chunk_bits_t;
@@ -29,6 +29,7 @@ module tb_lz4;
   localparam int unsigned KindLate = 5;
   localparam int unsigned KindTail = 6;
   localparam int unsigned KindStep = 7;
+  localparam int unsigned KindEdge = 8;
 
   typedef struct {
     int unsigned ns;
@@ -290,6 +291,13 @@ module tb_lz4;
       // A random head of 3,072 bytes, then its first 1,024 bytes again
       KindStep: begin
         for (int i = 3072; i < int'(ChunkBytes); i++) chunk[8*i+:8] = chunk[8*(i-3072)+:8];
+      end
+      // Random, with its first 470 to 600 bytes again at 3,400, so that the
+      // block lands near the 3,584-byte limit on either side
+      KindEdge: begin
+        int unsigned length;
+        length = $urandom_range(600, 470);
+        for (int i = 0; i < int'(length); i++) chunk[8*(3400+i)+:8] = chunk[8*i+:8];
       end
       default:  ;
     endcase
@@ -659,7 +667,8 @@ module tb_lz4;
         "far   ",
         "late  ",
         "tail  ",
-        "step  "
+        "step  ",
+        "edge  "
     };
     for (int k = 0; k < int'(NumKinds); k++) begin
       if (kind_chunks[k] == 0) continue;
@@ -774,7 +783,7 @@ module tb_lz4;
   int unsigned fair_dom_weight[FairNs];
 
   task automatic test_fairness();
-    int unsigned window = 40_000;
+    int unsigned window = 60_000;
     int unsigned cap = NumTags / FairNs - 4;
     real         dom_total;
     real         ns_total                   [FairNs];
@@ -795,7 +804,7 @@ module tb_lz4;
     fork
       while (feeding) begin
         for (int n = 0; n < int'(FairNs); n++) begin
-          if (ns_outstanding[n] < cap) submit(n, KindText);
+          if (ns_outstanding[n] < cap) submit(n, KindEqual);
         end
         @(posedge clk);
       end
@@ -858,14 +867,15 @@ module tb_lz4;
   task automatic test_reset();
     for (int c = 0; c < int'(2 * NumEngines); c++)
       submit($urandom_range(NumNs - 1), $urandom_range(NumKinds - 1));
-    wait (u_dut.g_engine[0].u_engine.u_match.state_q == 3'd2);
+    wait (u_dut.g_engine[0].u_engine.u_match.busy);
+    $display("reset: engine 0 matching at cycle %0d", cycle);
     repeat ($urandom_range(300, 20)) @(posedge clk);
     @(negedge clk);
     start_reset();
     req_gap_pct = 0;
     repeat (2) @(posedge clk);
     submit(1, KindText);
-    wait (req_queue.size() != 0);
+    while (!req_valid) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     @(posedge clk);
