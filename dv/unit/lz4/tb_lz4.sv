@@ -117,6 +117,7 @@ module tb_lz4;
   int unsigned                      tag_issues             [   NumTags];
   int unsigned                      tag_head_issues        [   NumTags];
   bit                               tag_cut                [   NumTags];
+  int unsigned                      tag_cut_anchor         [   NumTags];
   seq_t                             tag_seqs               [   NumTags] [            $];
   bit              [          63:0] tag_written            [   NumTags];
   longint unsigned                  tag_answer             [   NumTags];
@@ -162,6 +163,7 @@ module tb_lz4;
   int unsigned                      probe_issues           [NumEngines];
   int unsigned                      probe_head_issues      [NumEngines];
   bit                               probe_cut              [NumEngines];
+  int unsigned                      probe_cut_anchor       [NumEngines];
   int unsigned                      head_limit = 0;
   logic            [NumEngines-1:0] active_vector;
   bit                               all_active_seen = 1'b0;
@@ -178,8 +180,11 @@ module tb_lz4;
           probe_head_issues[i] = 0;
           probe_cut[i] = 1'b0;
         end
-        if (u_dut.g_engine[i].u_engine.cut && u_dut.g_engine[i].u_engine.u_match.busy)
+        if (u_dut.g_engine[i].u_engine.cut && u_dut.g_engine[i].u_engine.u_match.busy
+            && !probe_cut[i]) begin
           probe_cut[i] = 1'b1;
+          probe_cut_anchor[i] = int'(u_dut.g_engine[i].u_engine.u_match.anchor_q);
+        end
         if (u_dut.g_engine[i].u_engine.u_match.issue) begin
           probe_issues[i]++;
           if (u_dut.g_engine[i].u_engine.u_match.front_pos_q < 13'(head_limit))
@@ -198,6 +203,7 @@ module tb_lz4;
           tag_issues[tag] = probe_issues[i];
           tag_head_issues[tag] = probe_head_issues[i];
           tag_cut[tag] = probe_cut[i];
+          tag_cut_anchor[tag] = probe_cut_anchor[i];
         end
       end
     end
@@ -473,7 +479,11 @@ module tb_lz4;
     if (tag_match_cycles[tag] > kind_cycles_max[kind])
       kind_cycles_max[kind] = tag_match_cycles[tag];
     kind_issues[kind] += tag_issues[tag];
-    if (tag_cut[tag]) kind_cut[kind]++;
+    if (tag_cut[tag]) begin
+      kind_cut[kind]++;
+      $display("tag %0d (kind %0d): matching cut with bytes %0d to 4095 not yet in a sequence",
+               tag, kind, tag_cut_anchor[tag]);
+    end
     if (!raw) begin
       kind_bytes[kind] += length;
       lines = (length + 63) / 64;
