@@ -1,7 +1,4 @@
-// One copy of a chunk in two single-port banks of 32-byte words, even words
-// in one bank and odd words in the other, so any 16 bytes can be read in one
-// access. A read returns bytes addr to addr+15 three cycles later. Bytes past
-// the chunk end wrap to its start.
+// Chunk copy with a 16-byte read at any byte address
 module cbg_lz4_copy
   import cbg_lz4_pkg::*;
 (
@@ -32,7 +29,10 @@ module cbg_lz4_copy
   logic   [ 2*WordW-1:0] window;
   piece_t                rd_data_q;
 
-  // Bank addresses. An odd start takes the next line's even word.
+  // Even 32-byte words sit in one bank and odd ones in the other, so any 16
+  // bytes lie in one word of each. A read returns bytes rd_addr to rd_addr+15
+  // three cycles later, and bytes past the chunk's end wrap to its start.
+  // An odd start takes the next line's even word.
   assign word_index = rd_addr[PosW-1:6];
   assign odd_word   = rd_addr[5];
   assign odd_addr   = word_index;

@@ -1,10 +1,10 @@
 // Greedy LZ4 match finder. A front pipeline looks up one position a cycle:
 // it reads 16 bytes, hashes the first 4, reads and updates the hash table,
 // reads 16 bytes at the candidate and counts the equal bytes, and queues the
-// result. The scan stage takes results in order and runs ahead of its
-// decisions, so after a short match we drop the results inside it and keep
-// the rest; a match of 16 bytes or more is extended 16 bytes a cycle and the
-// front restarts behind it.
+// result. The scan stage takes results in order while the front runs ahead,
+// so after a short match we drop the results inside it and keep the rest. A
+// match of 16 bytes or more is extended 16 bytes a cycle, and the front
+// restarts behind it.
 module cbg_lz4_match
   import cbg_lz4_pkg::*;
 (
