@@ -30,7 +30,7 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 
 # Units with 40 or more macros get a larger core, so that the wires to the
 # macro pins find tracks between the macros
-ifneq ($(filter $(DESIGN_NICKNAME),cq_post meta_cache prp_dma sq_fetch),)
+ifneq ($(filter $(DESIGN_NICKNAME),cq_post lz4 meta_cache prp_dma sq_fetch),)
 export CORE_UTILIZATION = 35
 endif
 
@@ -47,7 +47,7 @@ export TNS_END_PERCENT = 100
 # fakeregfile_128x64 therefore move their register files sideways right after
 # macro placement, before the supply grid is built, so that no such track
 # crosses a pin.
-ifneq ($(filter $(DESIGN_NICKNAME),cq_post prp_dma sq_fetch),)
+ifneq ($(filter $(DESIGN_NICKNAME),cq_post lz4 prp_dma sq_fetch),)
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_tracks.tcl
 endif
 
