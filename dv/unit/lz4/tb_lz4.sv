@@ -11,7 +11,8 @@ module tb_lz4;
   localparam int unsigned NumDomains = Cfg.NumDomains;
   localparam int unsigned ChunkBytes = 4096;
   localparam int unsigned MaxBytes = Lz4MaxBytes;
-  localparam int unsigned FixedCycles = cbg_lz4_pkg::FixedCycles;
+  // The documented answer time of fixed-time requests, from the last loaded line
+  localparam int unsigned FixedCycles = 4875;
   localparam int unsigned FairNs = 4;
   localparam int unsigned NumKinds = 9;
   localparam int unsigned Vocabulary = 80;
@@ -743,6 +744,10 @@ module tb_lz4;
     lat_min = 6;
     lat_max = 6;
     req_gap_pct = 0;
+    if (cbg_lz4_pkg::FixedCycles != FixedCycles) begin
+      $error("the design's fixed answer time is %0d cycles, the documented one %0d",
+             cbg_lz4_pkg::FixedCycles, FixedCycles);
+    end
     // Engines clear their hash tables after reset before they take a job
     wait (u_dut.engine_want == '1);
     for (int round = 0; round < 2; round++) begin
