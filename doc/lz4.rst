@@ -312,9 +312,11 @@ step    880         882        608      0     1.31    1.32
 edge    900         914        752      0     1.05    1.14
 ======  ==========  =========  =======  ====  ======  ====================
 
-Four of the six edge chunks were raw. One of them would have taken 3,574
-bytes from ``LZ4_compress_default``, which finds more of the repeat; the
-engine's own sequences already took more than 3,584 bytes there.
+Four of the six edge chunks were raw. In the Verilator run of test line 2,
+one raw edge chunk would have taken 3,574 bytes from
+``LZ4_compress_default``, which finds more of the repeat. The engine's own
+sequences had already taken more than 3,584 bytes there, so its answer was
+right for its parse.
 
 In the step chunks the front made 596 lookups below byte 3,072, against
 3,072 positions. Throughput with 24 engines on random chunks was 57.5 bytes
