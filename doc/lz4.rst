@@ -224,7 +224,12 @@ Synthesis of the layout configuration (4 engines) against the ASAP7 slow
 corner gave 146,980 cells, 34,901 registers and 64 macros, with the 3.0 ns
 clock met by 80 ps in the synthesis tool's estimate of the layout. The
 longest path lies in the SHA farm's dispatcher, from the domain pointer to a
-namespace's deficit. The unit has not been placed and routed.
+namespace's deficit. The layout of the same configuration (``make pnr-lz4``,
+on the larger core for units with many macros) has 184,219 cells in
+83,398 um^2, with a worst setup slack of 423 ps and a worst hold slack of
+45 ps at the slow corner (1,411 ps and 14 ps at the fast one), no unrouted
+net and no routing violation. The equivalence check of the routed netlist
+against the RTL passed.
 
 Budgets
 -------
