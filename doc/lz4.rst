@@ -206,13 +206,13 @@ RAMs and sizes
 
 Every array over 4,096 bits goes through the RAM wrappers.
 
-================  ==========================  ======  ===========  ===========
-RAM               Shape                       Copies  Wrapper      Macros
-================  ==========================  ======  ===========  ===========
-Chunk copy        2 banks of 64 x 256 bits    3       cbg_ram_sp   6 x 64x256
-Hash table        1,024 x 21 bits             1       cbg_ram_1r1w 8 x 128x64
-Output            56 x 512 bits               1       cbg_ram_sp   2 x 64x256
-================  ==========================  ======  ===========  ===========
+================  ==========================  ======  ============  ===========
+RAM               Shape                       Copies  Wrapper       Macros
+================  ==========================  ======  ============  ===========
+Chunk copy        2 banks of 64 x 256 bits    3       cbg_ram_sp    6 x 64x256
+Hash table        1,024 x 21 bits             1       cbg_ram_1r1w  8 x 128x64
+Output            56 x 512 bits               1       cbg_ram_sp    2 x 64x256
+================  ==========================  ======  ============  ===========
 
 That is 16 macros and 15.5 KiB of chunk and output storage per engine, 64
 macros in the layout configuration and 384 in the full one. This is about
@@ -303,19 +303,22 @@ suite-sim-lz4``). The figures below are from the Verilator run of test line 1
 line to the writer's end and ratios taken over all chunks of a kind (a raw
 chunk counts as 4,096 bytes).
 
-======  ==========  =========  =======  ====  ======  ====================
-Kind    Mean cycles Max cycles Lookups  Cut   Ratio   LZ4_compress_default
-======  ==========  =========  =======  ====  ======  ====================
-random  707         707        692      0     raw     1.00
-equal   285         285        12       0     157.5   157.5
-period  291         299        18       0     126.7   126.7
-text    4,101       4,106      4,069    3     1.82    1.93
-far     310         310        29       0     89.0    89.0
-late    301         301        28       0     83.6    83.6
-tail    4,080       4,105      4,042    1     1.83    1.95
-step    880         882        608      0     1.31    1.32
-edge    900         914        752      0     1.05    1.14
-======  ==========  =========  =======  ====  ======  ====================
+======  ===========  ==========  =======  ===  ======  =======
+Kind    Mean cycles  Max cycles  Lookups  Cut  Ratio   Default
+======  ===========  ==========  =======  ===  ======  =======
+random  707          707         692      0    raw     1.00
+equal   285          285         12       0    157.5   157.5
+period  291          299         18       0    126.7   126.7
+text    4,101        4,106       4,069    3    1.82    1.93
+far     310          310         29       0    89.0    89.0
+late    301          301         28       0    83.6    83.6
+tail    4,080        4,105       4,042    1    1.83    1.95
+step    880          882         608      0    1.31    1.32
+edge    900          914         752      0    1.05    1.14
+======  ===========  ==========  =======  ===  ======  =======
+
+The last column is the ratio of ``LZ4_compress_default`` on the same chunks,
+and Cut counts the chunks that reached the budget cut.
 
 Four of the six edge chunks were raw. In the Verilator run of test line 2,
 one raw edge chunk would have taken 3,574 bytes from
