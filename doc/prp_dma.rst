@@ -594,4 +594,20 @@ AXI errors, so that many of them end inside a line. The walker's testbench offer
 prefetches for the walks queued behind each running walk, as the splitter does, and
 adds these tests:
 
-==============  ================================================================
+==============  =======================================================================
+Test            What it covers
+==============  =======================================================================
+prefetch        400 walks of six namespaces, half of them with a list in one beat, at
+                a host latency of 20 to 120 cycles; a prefetched one-beat walk must
+                read nothing while it runs
+prefetch_end    walks that leave their queue with the prefetched beat still out or
+                arrived, their window taken by another walk whose first beat lies in
+                the same half (the beat must be dropped and idle must stay low until
+                it returns), and walks that fail on their first descriptor while
+                their prefetched beat is held for 700 cycles (the end entry must come
+                after it)
+prefetch_ids    ``slow_four`` with three prefetched walks queued behind each held
+                walk: other namespaces still get IDs, and no namespace has more than
+                two reads out
+==============  =======================================================================
+
