@@ -86,7 +86,8 @@ def main():
     parser.add_argument("--build", default="build/mutants/equiv")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--depth", type=int, default=2, help="induction depth of every partition")
+    parser.add_argument("--depth", type=int, default=2,
+                        help="induction depth of a second try for partitions that depth 2 leaves unproved")
     args = parser.parse_args()
 
     root = Path(".").resolve()
@@ -155,7 +156,8 @@ def main():
     config.write_text(
         f"[gold]\n{script(root)}\n[gate]\n{script(gate)}\n"
         "[partition *]\n" + "".join(f"amend {signal}\n" for signal in amended) +
-        f"\n[strategy sby]\nuse sby\nengine smtbmc bitwuzla\ndepth {args.depth}\n"
+        "\n[strategy sby]\nuse sby\nengine smtbmc bitwuzla\ndepth 2\n" +
+        (f"\n[strategy deep]\nuse sby\nengine smtbmc bitwuzla\ndepth {args.depth}\n" if args.depth > 2 else "")
     )
     output = work / "eqy"
     if output.exists():
