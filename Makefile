@@ -20,6 +20,11 @@ full_TOP := cbg_top
 layout_FILES := rtl/cbg_layout.f
 layout_TOP := cbg_top_layout
 
+# Units built and tested on their own before they join the tops, linted alone
+LINT_UNITS := lz4
+lz4_UNIT_FILES := rtl/cbg_pkg.sv -f rtl/common/common.f -f rtl/lz4/lz4.f
+lz4_UNIT_TOP := cbg_lz4
+
 MACRO_MODELS := $(sort $(wildcard rtl/common/macros/*.sv))
 LINT_WAIVERS := rtl/common/lint_waivers.vlt
 
@@ -69,7 +74,7 @@ KNOWN_FAILURES := dv/known_failures.txt
 tb_dir = $(filter %/$(1),$(TESTBENCH_DIRS))
 
 .PHONY: help lint elab test coverage formal mutants synth pnr clean \
-	$(foreach config,$(CONFIGS),lint-$(config) elab-$(config)) \
+	$(foreach config,$(CONFIGS),lint-$(config) elab-$(config)) $(foreach unit,$(LINT_UNITS),lint-unit-$(unit)) \
 	$(foreach sim,$(SIMULATORS),$(foreach tb,$(TESTBENCHES),suite-$(sim)-$(tb)))
 
 help:
@@ -81,12 +86,17 @@ help:
 
 # Lint: Verilator -Wall and slang on each shipped configuration, and the
 # gate-level test's copy of the top ports
-lint: $(foreach config,$(CONFIGS),lint-$(config)) lint-gate-ports
+lint: $(foreach config,$(CONFIGS),lint-$(config)) $(foreach unit,$(LINT_UNITS),lint-unit-$(unit)) \
+	lint-gate-ports
 
 $(foreach config,$(CONFIGS),lint-$(config)): lint-%:
 	@test -f $($*_FILES) || { echo "lint: $($*_FILES) is missing" >&2; exit 1; }
 	$(VERILATOR_LINT) -f $($*_FILES) --top-module $($*_TOP)
 	$(SLANG_LINT) -f $($*_FILES) --top $($*_TOP)
+
+$(foreach unit,$(LINT_UNITS),lint-unit-$(unit)): lint-unit-%:
+	$(VERILATOR_LINT) rtl/common/lint_unit_waivers.vlt $($*_UNIT_FILES) --top-module $($*_UNIT_TOP)
+	$(SLANG_LINT) $($*_UNIT_FILES) --top $($*_UNIT_TOP)
 
 .PHONY: lint-gate-ports
 lint-gate-ports:
