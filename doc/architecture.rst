@@ -96,6 +96,11 @@ Units
        coalescing, MSI-X requests
      - per-slot record RAM
 
+The LZ4 compression farm ``cbg_lz4`` (``rtl/lz4``) is built and tested on
+its own, ahead of the extent store it serves. It is not connected to
+``cbg_top`` yet, so no command is compressed in this revision. Its design is
+in the document "LZ4 compression farm".
+
 Shared blocks (FIFOs, skid buffers, arbiters, RAM wrappers and the host AXI
 mux) are in ``rtl/common``. Every unit takes the configuration struct
 ``cbg_cfg_t`` and its message structs as parameters from ``cbg_pkg``. The full
