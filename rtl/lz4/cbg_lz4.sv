@@ -78,8 +78,6 @@ module cbg_lz4
   logic               [     NumEngines-1:0] engine_load;
   logic               [     NumEngines-1:0] engine_rd_req;
   logic               [     NumEngines-1:0] engine_rd_grant;
-  logic               [       BufWidth-1:0] engine_rd_buf       [NumEngines];
-  cbg_pkg::line_idx_t                       engine_rd_line      [NumEngines];
   logic               [     NumEngines-1:0] engine_fill;
   logic               [     NumEngines-1:0] engine_wr_req;
   logic               [     NumEngines-1:0] engine_wr_grant;
@@ -96,22 +94,10 @@ module cbg_lz4
   logic               [     NumEngines-1:0] engine_busy;
 
   // Chunk-buffer reads
-  logic                                     read_gnt_valid;
-  logic               [     NumEngines-1:0] read_gnt;
-  engine_index_t                            read_gnt_index;
-  logic               [       BufWidth-1:0] read_buf;
-  cbg_pkg::line_idx_t                       read_line;
-  logic                                     read_slot_free;
+  cb_rd_req_t                               engine_rd           [NumEngines];
+  cb_rd_rsp_t                               fill_rsp;
   logic                                     read_credit;
-  logic                                     cb_rd_valid_q;
-  cb_rd_req_t                               cb_rd_q;
-  engine_index_t                            read_engine_q;
-  logic                                     order_ready;
-  logic                                     order_valid;
-  engine_index_t                            fill_engine;
   logic               [    OrderCountW-1:0] order_count;
-  logic                                     fill_valid_q;
-  cbg_pkg::line_t                           fill_data_q;
 
   // Chunk-buffer writes
   logic                                     write_gnt_valid;
@@ -213,10 +199,10 @@ module cbg_lz4
         .job_fixed      (job_fixed),
         .rd_req         (engine_rd_req[i]),
         .rd_grant       (engine_rd_grant[i]),
-        .rd_buf         (engine_rd_buf[i]),
-        .rd_line        (engine_rd_line[i]),
+        .rd_buf         (engine_rd[i].buf_id),
+        .rd_line        (engine_rd[i].line),
         .fill_valid     (engine_fill[i]),
-        .fill_data      (fill_data_q),
+        .fill_data      (fill_rsp.data),
         .wr_req         (engine_wr_req[i]),
         .wr_grant       (engine_wr_grant[i]),
         .wr_buf         (engine_wr_buf[i]),
@@ -235,79 +221,29 @@ module cbg_lz4
 
   // Line reads. The order FIFO must hold every read in flight, so a grant
   // needs room for the one in the request register as well.
-  assign read_slot_free = !cb_rd_valid_q || cb_rd_ready;
   assign read_credit = order_count < OrderCountW'(OrderDepth - 1);
 
-  cbg_rr_arb #(
-      .Requesters(NumEngines)
-  ) u_read_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (read_credit ? engine_rd_req : '0),
-      .hold     (1'b0),
-      .accept   (read_slot_free),
-      .gnt_valid(read_gnt_valid),
-      .gnt      (read_gnt),
-      .gnt_index(read_gnt_index)
+  cbg_engine_line_read #(
+      .cb_rd_req_t(cb_rd_req_t),
+      .cb_rd_rsp_t(cb_rd_rsp_t),
+      .NumEngines (NumEngines),
+      .OrderDepth (OrderDepth)
+  ) u_line_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .engine_rd_req  (engine_rd_req),
+      .engine_rd_gate ({NumEngines{read_credit}}),
+      .engine_rd      (engine_rd),
+      .engine_rd_grant(engine_rd_grant),
+      .engine_fill    (engine_fill),
+      .fill_rsp       (fill_rsp),
+      .cb_rd_valid    (cb_rd_valid),
+      .cb_rd_ready    (cb_rd_ready),
+      .cb_rd          (cb_rd),
+      .cb_rd_rsp_valid(cb_rd_rsp_valid),
+      .cb_rd_rsp      (cb_rd_rsp),
+      .order_count    (order_count)
   );
-
-  assign engine_rd_grant = read_slot_free ? read_gnt : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cb_rd_valid_q <= 1'b0;
-    else if (read_slot_free) cb_rd_valid_q <= read_gnt_valid;
-  end
-
-  always_comb begin
-    read_buf  = '0;
-    read_line = '0;
-    for (int i = 0; i < int'(NumEngines); i++) begin
-      if (read_gnt[i]) begin
-        read_buf  = read_buf | engine_rd_buf[i];
-        read_line = read_line | engine_rd_line[i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_slot_free && read_gnt_valid) begin
-      cb_rd_q.buf_id <= read_buf;
-      cb_rd_q.line   <= read_line;
-      read_engine_q  <= read_gnt_index;
-    end
-  end
-
-  assign cb_rd_valid = cb_rd_valid_q;
-  assign cb_rd = cb_rd_q;
-
-  cbg_fifo #(
-      .payload_t(engine_index_t),
-      .Depth    (OrderDepth)
-  ) u_order_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cb_rd_valid_q && cb_rd_ready),
-      .in_ready (order_ready),
-      .in_data  (read_engine_q),
-      .out_valid(order_valid),
-      .out_ready(fill_valid_q),
-      .out_data (fill_engine),
-      .count    (order_count)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fill_valid_q <= 1'b0;
-    else fill_valid_q <= cb_rd_rsp_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (cb_rd_rsp_valid) fill_data_q <= cb_rd_rsp.data;
-  end
-
-  always_comb begin
-    engine_fill = '0;
-    if (fill_valid_q) engine_fill[fill_engine] = 1'b1;
-  end
 
   // Line writes. Fixed-time engines go first, so their write-back waits
   // only on each other.
@@ -470,11 +406,6 @@ module cbg_lz4
   ))
   else $error("response changed before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n)
-      cb_rd_valid && !cb_rd_ready |=> cb_rd_valid && $stable(
-      cb_rd
-  ))
-  else $error("line read changed before it was taken");
-  assert property (@(posedge clk) disable iff (!rst_n)
       cb_wr_valid && !cb_wr_ready |=> cb_wr_valid && $stable(
       cb_wr
   ))
@@ -483,12 +414,6 @@ module cbg_lz4
   // Writes stay inside the 3,584 bytes of a result
   assert property (@(posedge clk) disable iff (!rst_n) cb_wr_valid |-> 32'(cb_wr.line) < MaxLines)
   else $error("line write past line 55");
-
-  // Line responses match outstanding reads
-  assert property (@(posedge clk) disable iff (!rst_n) cb_rd_valid && cb_rd_ready |-> order_ready)
-  else $error("read order FIFO overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid_q |-> order_valid)
-  else $error("line response without a read");
 
   // Jobs and answers
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_load))

@@ -51,58 +51,44 @@ module cbg_sha_farm
   typedef logic [EngineIndexW-1:0] engine_index_t;
 
   // Midstates per domain
-  state_t                               midstate_q          [NumDomains];
-  logic                                 midstate_write;
+  state_t                          midstate_q          [NumDomains];
+  logic                            midstate_write;
 
   // Dispatch
-  logic                                 job_valid;
-  logic                                 job_ready;
-  sha_req_t                             job;
-  logic                                 dispatch_pending;
-  logic                                 job_gnt_valid;
-  logic               [ NumEngines-1:0] job_gnt;
-  engine_index_t                        job_gnt_index;
+  logic                            job_valid;
+  logic                            job_ready;
+  sha_req_t                        job;
+  logic                            dispatch_pending;
+  logic                            job_gnt_valid;
+  logic          [ NumEngines-1:0] job_gnt;
+  engine_index_t                   job_gnt_index;
 
   // Engines
-  logic               [ NumEngines-1:0] engine_want;
-  logic               [ NumEngines-1:0] engine_load;
-  logic               [ NumEngines-1:0] engine_rd_req;
-  logic               [ NumEngines-1:0] engine_rd_grant;
-  logic               [   BufWidth-1:0] engine_rd_buf       [NumEngines];
-  cbg_pkg::line_idx_t                   engine_rd_line      [NumEngines];
-  logic               [ NumEngines-1:0] engine_fill;
-  logic               [ NumEngines-1:0] engine_result_valid;
-  logic               [ NumEngines-1:0] engine_result_take;
-  logic               [   TagWidth-1:0] engine_result_tag   [NumEngines];
-  state_t                               engine_result_digest[NumEngines];
-  logic               [ NumEngines-1:0] engine_busy;
+  logic          [ NumEngines-1:0] engine_want;
+  logic          [ NumEngines-1:0] engine_load;
+  logic          [ NumEngines-1:0] engine_rd_req;
+  logic          [ NumEngines-1:0] engine_rd_grant;
+  logic          [ NumEngines-1:0] engine_fill;
+  logic          [ NumEngines-1:0] engine_result_valid;
+  logic          [ NumEngines-1:0] engine_result_take;
+  logic          [   TagWidth-1:0] engine_result_tag   [NumEngines];
+  state_t                          engine_result_digest[NumEngines];
+  logic          [ NumEngines-1:0] engine_busy;
 
   // Chunk-buffer reads
-  logic                                 read_gnt_valid;
-  logic               [ NumEngines-1:0] read_gnt;
-  engine_index_t                        read_gnt_index;
-  logic               [   BufWidth-1:0] read_buf;
-  cbg_pkg::line_idx_t                   read_line;
-  logic                                 read_slot_free;
-  logic                                 cb_rd_valid_q;
-  cb_rd_req_t                           cb_rd_q;
-  engine_index_t                        read_engine_q;
-  logic                                 order_ready;
-  logic                                 order_valid;
-  engine_index_t                        fill_engine;
-  logic               [OrderCountW-1:0] order_count;
-  logic                                 fill_valid_q;
-  cbg_pkg::line_t                       fill_data_q;
+  cb_rd_req_t                      engine_rd           [NumEngines];
+  cb_rd_rsp_t                      fill_rsp;
+  logic          [OrderCountW-1:0] order_count;
 
   // Digests
-  logic                                 result_gnt_valid;
-  logic               [ NumEngines-1:0] result_gnt;
-  engine_index_t                        result_gnt_index;
-  logic               [   TagWidth-1:0] result_tag;
-  state_t                               result_digest;
-  logic                                 rsp_free;
-  logic                                 rsp_valid_q;
-  sha_rsp_t                             rsp_q;
+  logic                            result_gnt_valid;
+  logic          [ NumEngines-1:0] result_gnt;
+  engine_index_t                   result_gnt_index;
+  logic          [   TagWidth-1:0] result_tag;
+  state_t                          result_digest;
+  logic                            rsp_free;
+  logic                            rsp_valid_q;
+  sha_rsp_t                        rsp_q;
 
   // Midstate table. It has no reset, so firmware writes a domain's words
   // before the domain's first request. An engine copies the midstate when it
@@ -170,10 +156,10 @@ module cbg_sha_farm
         .job_midstate (midstate_q[job.domain]),
         .rd_req       (engine_rd_req[i]),
         .rd_grant     (engine_rd_grant[i]),
-        .rd_buf       (engine_rd_buf[i]),
-        .rd_line      (engine_rd_line[i]),
+        .rd_buf       (engine_rd[i].buf_id),
+        .rd_line      (engine_rd[i].line),
         .fill_valid   (engine_fill[i]),
-        .fill_data    (fill_data_q),
+        .fill_data    (fill_rsp.data),
         .result_valid (engine_result_valid[i]),
         .result_take  (engine_result_take[i]),
         .result_tag   (engine_result_tag[i]),
@@ -182,84 +168,30 @@ module cbg_sha_farm
     );
   end
 
-  // Line read requests
-  assign read_slot_free = !cb_rd_valid_q || cb_rd_ready;
-
-  cbg_rr_arb #(
-      .Requesters(NumEngines)
-  ) u_read_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (engine_rd_req),
-      .hold     (1'b0),
-      .accept   (read_slot_free),
-      .gnt_valid(read_gnt_valid),
-      .gnt      (read_gnt),
-      .gnt_index(read_gnt_index)
+  // Line reads. Each engine has at most one read outstanding, so the order
+  // FIFO never fills. Its depth is rounded up to a power of two to keep its
+  // pointers in range.
+  cbg_engine_line_read #(
+      .cb_rd_req_t(cb_rd_req_t),
+      .cb_rd_rsp_t(cb_rd_rsp_t),
+      .NumEngines (NumEngines),
+      .OrderDepth (OrderDepth)
+  ) u_line_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .engine_rd_req  (engine_rd_req),
+      .engine_rd_gate ('1),
+      .engine_rd      (engine_rd),
+      .engine_rd_grant(engine_rd_grant),
+      .engine_fill    (engine_fill),
+      .fill_rsp       (fill_rsp),
+      .cb_rd_valid    (cb_rd_valid),
+      .cb_rd_ready    (cb_rd_ready),
+      .cb_rd          (cb_rd),
+      .cb_rd_rsp_valid(cb_rd_rsp_valid),
+      .cb_rd_rsp      (cb_rd_rsp),
+      .order_count    (order_count)
   );
-
-  assign engine_rd_grant = read_slot_free ? read_gnt : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cb_rd_valid_q <= 1'b0;
-    else if (read_slot_free) cb_rd_valid_q <= read_gnt_valid;
-  end
-
-  // One-hot selects, since the engine count need not be a power of two
-  always_comb begin
-    read_buf  = '0;
-    read_line = '0;
-    for (int i = 0; i < int'(NumEngines); i++) begin
-      if (read_gnt[i]) begin
-        read_buf  = read_buf | engine_rd_buf[i];
-        read_line = read_line | engine_rd_line[i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_slot_free && read_gnt_valid) begin
-      cb_rd_q.buf_id <= read_buf;
-      cb_rd_q.line   <= read_line;
-      read_engine_q  <= read_gnt_index;
-    end
-  end
-
-  assign cb_rd_valid = cb_rd_valid_q;
-  assign cb_rd = cb_rd_q;
-
-  // Engines waiting for a line, in request order. Each engine has at most
-  // one read outstanding, so the FIFO never fills. Its depth is rounded up
-  // to a power of two to keep its pointers in range.
-  cbg_fifo #(
-      .payload_t(engine_index_t),
-      .Depth    (OrderDepth)
-  ) u_order_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cb_rd_valid_q && cb_rd_ready),
-      .in_ready (order_ready),
-      .in_data  (read_engine_q),
-      .out_valid(order_valid),
-      .out_ready(fill_valid_q),
-      .out_data (fill_engine),
-      .count    (order_count)
-  );
-
-  // Line responses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fill_valid_q <= 1'b0;
-    else fill_valid_q <= cb_rd_rsp_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (cb_rd_rsp_valid) fill_data_q <= cb_rd_rsp.data;
-  end
-
-  always_comb begin
-    engine_fill = '0;
-    if (fill_valid_q) engine_fill[fill_engine] = 1'b1;
-  end
 
   // Digest collection
   assign rsp_free = !rsp_valid_q || rsp_ready;
@@ -314,17 +246,8 @@ module cbg_sha_farm
       rsp
   ))
   else $error("response changed before it was taken");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cb_rd_valid && !cb_rd_ready |=> cb_rd_valid && $stable(
-      cb_rd
-  ))
-  else $error("line read changed before it was taken");
 
-  // Line responses match outstanding reads
-  assert property (@(posedge clk) disable iff (!rst_n) cb_rd_valid && cb_rd_ready |-> order_ready)
-  else $error("read order FIFO overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid_q |-> order_valid)
-  else $error("line response without a read");
+  // No line read outstanding when idle
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> order_count == '0)
   else $error("idle with a line read outstanding");
 
