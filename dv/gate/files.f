@@ -1,4 +1,5 @@
 // Gate-level test of the layout top. The run adds the netlist and the cell models.
++define+CBG_GATE_LEVEL
 rtl/cbg_pkg.sv
 rtl/cbg_regs_pkg.sv
 dv/common/cbg_sha_dpi_pkg.sv

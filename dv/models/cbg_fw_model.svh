@@ -264,9 +264,9 @@ class cbg_fw_model;
     end
   endtask
 
-  // The top level always builds the full configuration, and cfg.sgl follows its Sgl field
+  // From the configuration the testbench built
   function logic [31:0] expected_build();
-    return {16'(cbg_pkg::CbgCfgFull.NumTags), 8'(cbg_pkg::CbgCfgFull.NumEngines), 7'd0, cfg.sgl};
+    return {16'(cfg.build_tags), 8'(cfg.build_engines), 7'd0, cfg.sgl};
   endfunction
 
   function logic [31:0] sgls_value();

@@ -54,8 +54,10 @@ class cbg_tb_config;
   int unsigned shared_slots = 512;
   int unsigned shared_tags = 128;
   int unsigned shared_bufs = 128;
-  // SGL built into the block
+  // SGL built into the block, and the sizes of the configuration built
   bit sgl;
+  int unsigned build_engines = 24;
+  int unsigned build_tags = 256;
   cbg_ns_setup ns[32];
   cbg_dom_setup dom[16];
 

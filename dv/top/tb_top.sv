@@ -4,6 +4,13 @@ module tb_top;
   import cbg_top_tb_pkg::*;
 
   localparam cbg_cfg_t Cfg = CbgCfgFull;
+  // The gate-level test runs the netlist of the layout top under this
+  // testbench, so its register checks expect the layout configuration
+`ifdef CBG_GATE_LEVEL
+  localparam cbg_cfg_t BuiltCfg = CbgCfgLayout;
+`else
+  localparam cbg_cfg_t BuiltCfg = Cfg;
+`endif
   localparam longint unsigned DefaultWatchdog = 3_000_000;
 
   logic clk = 0;
@@ -333,7 +340,9 @@ module tb_top;
     #1;
     reset_if.rst_n = 0;
     env = new(reset_if, host_if, bar_if, mgmt_if, dram_if, flash_if, seed);
-    env.cfg.sgl = Cfg.Sgl != 0;
+    env.cfg.sgl = BuiltCfg.Sgl != 0;
+    env.cfg.build_engines = BuiltCfg.NumEngines;
+    env.cfg.build_tags = BuiltCfg.NumTags;
     env.enter_reset();
     env.start_models();
     tests = new(env);
