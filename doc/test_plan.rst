@@ -371,9 +371,20 @@ Tests
        queue with a burst in flight is not eligible. The SQEs of each class
        fetched until the first SQ runs dry must match 4/7, 2/7 and 1/7 of all
        within two bursts of credit overrun plus the class weight (a round cut
-       short). Then an urgent SQ joins, and no weighted burst may be issued
-       between the urgent SQ's shortest observed turn after a burst and its
-       next burst.
+       short). Then an urgent SQ joins, and no weighted burst may overtake it
+       while it is eligible. The document "cbg_sq_fetch" (sections
+       "Arbitration" and "Bursts") keeps a queue ineligible while its burst
+       is in flight, and a burst's beats leave the beat FIFO in arrival
+       order, one a cycle, each only once its whole burst has arrived. The
+       host logs the arrival of every fetch beat, and we replay that FIFO to
+       find P, the cycle the urgent burst's last beat left it. The shortest
+       turn from P to the next urgent burst stands for the busy time the
+       host cannot see. A weighted burst counts as overtaking when it is
+       issued after P plus that turn and more than three cycles (grant to
+       AR) before the next urgent burst, unless all 16 fetch tags were taken
+       at the host when it was issued, because an urgent grant may wait for
+       a free tag. Measuring from the last beat at the host instead counted
+       bursts issued while the urgent burst was still queued in the FIFO.
    * - coalescing_msix
      - Two CQs on one vector (count 3, time 2), one on its own vector (count
        7, time 3), one that signals every CQE and one with interrupts

@@ -80,6 +80,10 @@ class cbg_host_axi;
   bit log_fetches;
   cbg_axi_burst fetches[$];
 
+  // Their read beats in arrival order, while log_fetches is set
+  cbg_axi_burst fetch_beats[$];
+  longint unsigned fetch_beat_arrivals[$];
+
   // Master obligations, and the ready mode from +host_ready_mode
   cbg_axi_write_order write_order;
   cbg_hold_check aw_hold;
@@ -279,6 +283,10 @@ class cbg_host_axi;
       if (last_read_id != 'hffff && last_read_id != read_current.id && read_current.beat != 0)
         read_switches++;
       last_read_id = read_current.id;
+      if (log_fetches && read_current.id >= 128) begin
+        fetch_beats.push_back(read_current);
+        fetch_beat_arrivals.push_back(tb_cycle);
+      end
       read_current.beat++;
       if (read_current.beat > read_current.len) begin
         read_current.done = tb_cycle;

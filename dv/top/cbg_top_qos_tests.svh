@@ -557,6 +557,32 @@
     return 0;
   endfunction
 
+  // Replay of the beat FIFO from the fetch beats seen at the host. Beats
+  // leave in arrival order, one a cycle, and each waits for the last beat of
+  // its own burst. Gives the cycle the last beat of each listed fetch left.
+  function automatic void beat_fifo_passed(int unsigned indices[$],
+                                          output longint unsigned passed[$]);
+    longint unsigned leave = 0;
+    passed.delete();
+    foreach (indices[k]) passed.push_back(0);
+    foreach (env.host_axi.fetch_beats[b]) begin
+      cbg_axi_burst burst = env.host_axi.fetch_beats[b];
+      leave = leave + 1;
+      if (burst.done > leave) leave = burst.done;
+      if (env.host_axi.fetch_beat_arrivals[b] > leave) leave = env.host_axi.fetch_beat_arrivals[b];
+      foreach (indices[k]) if (env.host_axi.fetches[indices[k]] == burst) passed[k] = leave;
+    end
+  endfunction
+
+  // Fetch bursts issued at the host by this cycle whose last beat has not come back
+  function automatic int unsigned fetch_tags_taken(longint unsigned cycle);
+    int unsigned taken = 0;
+    foreach (env.host_axi.fetches[i]) begin
+      if (env.host_axi.fetches[i].issued <= cycle && env.host_axi.fetches[i].done > cycle) taken++;
+    end
+    return taken;
+  endfunction
+
   // Reads placed on every SQ without a doorbell, then the doorbells rung in
   // the order given, so that every SQ is backlogged when fetch starts
   task backlog(int unsigned qids[$], int unsigned commands);
@@ -598,6 +624,10 @@
     int unsigned urgent_fetches[$];
     longint unsigned shortest_turn = 0;
     longint unsigned longest_turn = 0;
+    longint unsigned shortest_done_turn = 0;
+    longint unsigned longest_done_turn = 0;
+    longint unsigned passed[$];
+    int unsigned tag_waits = 0;
     set_full_rate();
     env.cfg.arb_weighted = 1;
     env.cfg.arb_burst_log2 = 1;
@@ -647,38 +677,48 @@
       end
     end
 
-    // Urgent SQ rung first. Its busy time after a burst's last beat cannot
-    // be seen from the host, so the shortest turn it ever took stands for
-    // it. A weighted burst issued later than that after an urgent burst came
-    // back, and more than three cycles (the issue stage) before the urgent
-    // SQ's next burst, overtook it.
+    // Urgent SQ rung first. Its burst stays in flight until the last beat
+    // has left the beat FIFO, which we replay from the beat arrivals at the
+    // host. The rest of its busy time cannot be seen, so the shortest turn
+    // from that point to its next burst stands for it. A weighted burst
+    // issued later than that, and more than three cycles (the issue stage)
+    // before the urgent SQ's next burst, overtook it. One issued while all
+    // 16 fetch tags were taken is let through, because an urgent grant may
+    // wait for a free tag.
     weighted.push_front(urgent);
+    env.host_axi.fetch_beats.delete();
+    env.host_axi.fetch_beat_arrivals.delete();
     backlog(weighted, commands);
     foreach (env.host_axi.fetches[i]) begin
       if (fetch_sq(env.host_axi.fetches[i]) == urgent) urgent_fetches.push_back(i);
     end
+    beat_fifo_passed(urgent_fetches, passed);
     for (int k = 1; k < urgent_fetches.size(); k++) begin
-      longint unsigned turn = env.host_axi.fetches[urgent_fetches[k]].issued -
+      longint unsigned turn = env.host_axi.fetches[urgent_fetches[k]].issued - passed[k-1];
+      longint unsigned done_turn = env.host_axi.fetches[urgent_fetches[k]].issued -
                 env.host_axi.fetches[urgent_fetches[k-1]].done;
       if (k == 1 || turn < shortest_turn) shortest_turn = turn;
       if (turn > longest_turn) longest_turn = turn;
+      if (k == 1 || done_turn < shortest_done_turn) shortest_done_turn = done_turn;
+      if (done_turn > longest_done_turn) longest_done_turn = done_turn;
     end
     for (int k = 1; k < urgent_fetches.size(); k++) begin
-      cbg_axi_burst back = env.host_axi.fetches[urgent_fetches[k-1]];
       cbg_axi_burst next = env.host_axi.fetches[urgent_fetches[k]];
       for (int i = urgent_fetches[k-1] + 1; i < urgent_fetches[k]; i++) begin
         cbg_axi_burst burst = env.host_axi.fetches[i];
-        if (fetch_sq(
-                burst
-            ) != 0 && burst.issued > back.done + shortest_turn &&
-                burst.issued + 3 < next.issued) begin
-          overtaken++;
-        end
+        if (fetch_sq(burst) == 0 || burst.issued <= passed[k-1] + shortest_turn ||
+            burst.issued + 3 >= next.issued)
+          continue;
+        if (fetch_tags_taken(burst.issued) >= 16) tag_waits++;
+        else overtaken++;
       end
     end
     $display(
         "perf: %0d weighted bursts overtook the urgent SQ in %0d urgent bursts; its turns from a burst's last beat to the next took %0d to %0d cycles",
-        overtaken, urgent_fetches.size(), shortest_turn, longest_turn);
+        overtaken, urgent_fetches.size(), shortest_done_turn, longest_done_turn);
+    $display(
+        "perf: urgent turns from a burst's last beat leaving the beat FIFO took %0d to %0d cycles; %0d weighted bursts in that window were issued with every fetch tag taken",
+        shortest_turn, longest_turn, tag_waits);
     if (overtaken > 0) begin
       failures++;
       $error("test: %0d weighted bursts overtook an eligible urgent SQ", overtaken);
