@@ -68,3 +68,31 @@ meet, Queues and resources) and the block meets that bound in the unit tests
 writes and is met (perf_read_isolation, 3.6% in Verilator). With the floods'
 bunches served fairly, the reader's p99 still grows past 25% on four seeds in
 the simulator and two in Verilator.
+
+## wrr_urgent, seed 1
+
+- Stimulus: 36 SQs in three weighted classes (weights 4, 2 and 1, burst 2)
+  with 32 commands each, then an urgent SQ joins with its own backlog.
+- Expected by the test: no weighted SQE burst is issued between the moment
+  the urgent SQ is eligible again and its next burst. The test cannot see
+  eligibility at the host, so it takes the cycle in which the urgent burst's
+  last beat leaves the fetch unit's beat FIFO (replayed from the beats'
+  arrival) plus the shortest turn seen after that cycle, and leaves out
+  bursts issued while all 16 fetch tags are out at the host.
+- Seen: the SQ fetch unit has not changed since the release, where the test
+  passed, but a timing shift of a few cycles elsewhere made the earlier
+  criterion (turn counted from the last beat at the host) count 2 to 4
+  overtakes in both simulators. Probes of the unit's eligibility terms showed
+  that at each of those weighted grants the urgent SQ was still busy with its
+  previous burst, whose last beat waited in the beat FIFO behind beats of
+  other bursts, so the order was legal. The present criterion removes those
+  cases. It still counts 2 bursts in Verilator (seed 1), 2 with seed 2 and 1
+  with seed 5 in the simulator. In every one, the urgent SQ's own tag went
+  to a weighted SQ about 10 cycles after its last beat left the FIFO, the
+  next tag to free went to another weighted SQ 2 to 4 cycles later, and the
+  urgent SQ issued only on the tag after that, while 13 to 15 tags were out
+  at the host. The unit may still hold a tag whose burst the host has
+  finished, and an urgent grant can wait for a tag, which the unit document
+  allows. The unit document does not say when a fetch tag is freed, so
+  whether these are overtakes is not settled.
+
