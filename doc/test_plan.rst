@@ -713,3 +713,8 @@ Not yet covered
 Task tags held per namespace are not visible at the ports, so token_buckets
 checks slots only. The DNR bit of a Namespace Not Ready completion is not
 checked, because the host model keeps only the status code.
+
+LZ4 compression has no top-level test yet, because ``cbg_lz4`` is not
+connected to the top level in this revision. Its own testbench is described
+in the document "LZ4 compression farm", section "Verification", and the
+reference model has no extent store yet.
