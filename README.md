@@ -8,8 +8,11 @@ looked up in a fingerprint index in card DRAM, which decides whether the chunk
 is written to a new flash block or references a block already stored.
 
 Release 1.0 is revision 8ab33d0 (tag `v1.0`). Later revisions add SGL
-addressing for Read and Write commands, built in both shipped configurations.
-The results below say which revision each was measured on.
+addressing for Read, Write and Dataset Management, built in both shipped
+configurations, and a round robin over namespaces for the host data moves.
+The LZ4 compression unit `cbg_lz4` is built and tested on its own and is not
+yet connected, so no data is compressed. The results below say which revision
+each was measured on.
 
 ```
  BAR0 AXI-Lite ---+        +--- management AXI-Lite, mailbox irq
@@ -55,13 +58,15 @@ The results below say which revision each was measured on.
   512-byte and the 4 KiB LBA format. A partial chunk is merged with the old
   data and rehashed. Dataset Management ranges are checked against the
   namespace size before any chunk changes.
-- SGL addressing for Read and Write: Data Blocks at dword alignment and
-  granularity, Segments and Last Segments, Bit Buckets in reads and lists
-  that describe more than the transfer. Each list is walked at task creation
-  and again per task when its data moves, with descriptor bounds, so a list
-  that loops ends with an error. Slow lists of one namespace hold no other
-  namespace, and a command's CQE follows every list read made for it.
-  Dataset Management over SGL is not built yet.
+- SGL addressing for Read, Write and Dataset Management: Data Blocks at
+  dword alignment and granularity, Segments and Last Segments, Bit Buckets in
+  reads and lists that describe more than the transfer. Each list is walked
+  at task creation and again per task when its data moves, with descriptor
+  bounds, so a list that loops ends with an error. The first list beats of
+  the commands queued behind a walk are read ahead. A Dataset Management
+  range list is moved whole into a chunk buffer of its namespace and checked
+  from there before any task is created. Slow lists of one namespace hold no
+  other namespace, and a command's CQE follows every list read made for it.
 - Per namespace: dedup on or off, dedup domain (16 domains), trust-hash or
   verify-by-compare on a hit, and constant-time completion.
 - 24 SHA-256 engines at one round per cycle, each starting from its domain's
@@ -94,9 +99,17 @@ The results below say which revision each was measured on.
   them: a DRAM error ends the task that needed the data with Internal Error
   and changes no count on its basis, and the controller reports fatal status.
 - Token buckets per namespace, statistics counters and events for firmware.
+- Host data moves (reads into chunk buffers, writes of read data and zeros)
+  queued per namespace and direction and started round robin, so once a
+  task's earlier tasks of its namespace have started, it waits for at most
+  one task of each other namespace with work queued and three already on
+  their way.
+- A read-only register of the build's options and sizes (SGL support, engine
+  and tag counts), from which firmware takes the SGLS value it reports.
 - AXI masters that never make a VALID wait for its READY: on the DRAM and
   host ports a write's data may be taken before its address, so the slaves may
-  hold AWREADY until they see write data.
+  hold AWREADY until they see write data, even only together with the first
+  beat of that address's own burst.
 
 ## Build and test
 
@@ -111,16 +124,20 @@ Every target runs even when an earlier one fails, and the run ends with a
 table of the seconds each target took.
 
 `make lint` runs Verilator (`-Wall`) and slang on the full and the layout
-configuration, and checks that the gate-level test's copy of the top's ports
+configuration and on the LZ4 unit alone, and checks that the gate-level test's copy of the top's ports
 matches `cbg_top`. `make test` builds every unit testbench and the top-level
 testbench and runs every test on fixed seeds in Verilator and in the
-simulator. The top-level tests start the design from a random initial state
-in both. The Verilator testbenches are built with line and branch counters,
+simulator. A test line that carries `+simulator=verilator` runs in Verilator
+alone: these lines repeat a test of both simulators with another seed and a
+slave ready mode (`doc/test_plan.rst` says why the second simulator adds
+nothing there), and no test that measures a target is among them. The
+top-level tests start the design from a random initial state in both. The Verilator testbenches are built with line and branch counters,
 so each Verilator run also writes the coverage data of its test and
 `make coverage` compiles and runs nothing again. The testbenches listed in
 `VERILATOR_O1_TESTBENCHES`, the top level among them, are compiled at -O1,
 which more than halves the top level's compile time against Verilator's
-default -Os, and the others at -Os. The tests compared at both levels wrote the same
+default -Os, the two `sq_fetch` testbenches at -O0, which builds their one
+large coroutine several times faster, and the others at -Os. The tests compared at both levels wrote the same
 coverage data. Where ccache is installed, the Verilator runtime library is
 compiled once for all testbenches, in a cache in the build folder. The
 top-level testbench takes longest to compile,
@@ -148,6 +165,9 @@ and which tool runs each step.
 - `doc/architecture.rst`: units, the chunk task, ordering rules, budgets.
 - `doc/design_review.rst`: the review table of the architecture.
 - `doc/test_plan.rst`: the tests and what each one covers.
+- `doc/protocol_model.rst`: the Murphi models of the ordering protocol and of
+  the extent store that LZ4 compression will use.
+- `doc/lz4.rst`: the LZ4 compression farm.
 - `sw/cbg_regs.h`: the register header for firmware.
 
 ## Measured results
@@ -157,70 +177,83 @@ target that produced it. Requirements' targets are shown as given there.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | 23.27 bytes per cycle (both simulators) | `make test`, top `perf_unique_writes` |
-| Unique 4 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.27 and 23.32 (simulator), 23.28 and 23.26 (Verilator), with SGL1 a Data Block and a Last Segment of two Data Blocks | `make test`, top `perf_unique_writes_sgl` |
-| 99th-percentile 4 KiB read latency at depth 4 through SGL, against PRP | | 663 against 634 cycles (simulator), 649 against 638 (Verilator) | `make test`, top `perf_unique_writes_sgl` |
-| 99th-percentile 4 KiB read latency at depth 4 while another namespace reads and writes through lists of one 64-byte Data Block per segment | grows at most 25% | 677 to 715 cycles, +5.6% (simulator); 638 to 721 cycles, +13.0% (Verilator) | `make test`, top `sgl_isolation` |
+| Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | 23.24 bytes per cycle (simulator), 23.30 (Verilator) | `make test`, top `perf_unique_writes` |
+| Unique 4 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.28 and 23.24 (simulator), 23.27 and 23.28 (Verilator), with SGL1 a Data Block and a Last Segment of two Data Blocks | `make test`, top `perf_unique_writes_sgl` |
+| Unique 32 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.27 and 23.24 (simulator), 23.27 and 23.25 (Verilator), with SGL1 a Last Segment of eight Data Blocks and a chain of four segments of two | `make test`, top `perf_unique_writes_sgl_32k` |
+| 99th-percentile 4 KiB read latency at depth 4 through SGL, against PRP | | 663 against 634 cycles (simulator), 649 against 638 (Verilator) | 629 against 645 cycles (simulator), 625 against 627 (Verilator) |
+| 99th-percentile 4 KiB read latency at depth 4 while another namespace reads and writes through lists of one 64-byte Data Block per segment | grows at most 25% | 670 to 694 cycles, +3.6% (simulator); 655 to 745 cycles, +13.7% (Verilator), each p99 the 297th of 300 reads, with the list namespace at 31 or 32 commands in flight throughout (7 and 8 of them completed in the window) | `make test`, top `sgl_isolation` |
 | SGL writes into chunk buffers, 48 writes of 32 KiB | | 63.1 bytes per cycle with SGL1 a Data Block, 61.6 (simulator) and 61.8 (Verilator) with a Last Segment of two Data Blocks | `make test`, `prp_dma_sgl` `sgl_throughput` |
-| Four saturating namespaces weighted 8:4:2:1, share over 100,000 cycles | each within 5% of its share | worst 0.5% off in one domain (simulator; 0.4% in Verilator), 1.3% in four domains (both) | `make test`, top `perf_fairness`, `perf_fairness_domains` |
-| 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | 599 to 692 cycles, +15.5% (simulator); 648 to 671 cycles, +3.5% (Verilator) | `make test`, top `perf_read_isolation` |
-| Constant-time mode, duplicate against unique mean latency | under 2% apart | 5,698 and 5,692 cycles, 0.12% apart (simulator); 5,672 and 5,714, 0.73% (Verilator) | `make test`, top `perf_constant_time` |
-| Constant-time mode in verify mode, where duplicates are the slower class and unique chunks are held | under 2% apart | 7,289 and 7,308 cycles, 0.26% apart (simulator); 7,279 and 7,310 cycles, 0.43% apart (Verilator) | `make test`, top `perf_constant_time_verify` |
-| Constant-time mode, commands of 2 to 8 chunks | under 2% apart | 5,494 and 5,482 cycles, 0.21% apart (simulator); 5,571 and 5,510 cycles, 1.09% apart (Verilator) | `make test`, top `perf_constant_time_multi` |
-| Constant-time mode, a guessed write of content another tenant holds against one it does not | under 2% apart | 5,230 and 5,247 cycles, 0.33% apart (simulator); 1.59% (Verilator) | `make test`, top `ct_waited_guess` |
-| Another domain's completion latency while a constant-time domain with far-apart means floods unique writes | mean and 99th percentile at most 5% above the run with the mode off | mean 4,063 against 4,083 cycles, 99th percentile 8,383 against 8,402 (simulator); 4,080 against 4,131 and 8,416 against 8,433 (Verilator); 3,392 (simulator) and 3,416 (Verilator) early releases counted | `make test`, top `ct_isolation` |
+| Splitting of 64 SGL writes of 32 KiB on one namespace, SGL1 a Last Segment of two Data Blocks, list reads at 40 cycles | at least 0.2 tasks per cycle (one command per list round trip gives at most 0.11) | 0.235 and 0.228 tasks per cycle (Verilator), 0.237 and 0.232 (simulator), seeds 1 and 2 | `make test`, `prp_dma_sgl` `sgl_prefetch` |
+| Another namespace's task beside 30 queued DmaToHost, DmaZeroHost or DmaToBuffer tasks of one namespace | one task of each other namespace and three on their way | started after 0, 0 and 1 of the 30 (both simulators), the DmaToHost 40 cycles after it was queued | `make test`, `prp_dma` `ns_writes`, `ns_zero`, `ns_reads` |
+| Four saturating namespaces weighted 8:4:2:1, share over 100,000 cycles | each within 5% of its share | worst 0.2% off in one and in four domains (simulator); 1.0% in one domain and 1.1% in four (Verilator) | `make test`, top `perf_fairness`, `perf_fairness_domains` |
+| 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | 628 to 665 cycles, +5.9% (simulator); 639 to 668 cycles, +4.5% (Verilator) | `make test`, top `perf_read_isolation` |
+| Constant-time mode, duplicate against unique mean latency | under 2% apart | 5,702.7 and 5,672.4 cycles, 0.54% apart (simulator); 5,677.6 and 5,659.8, 0.32% (Verilator) | `make test`, top `perf_constant_time` |
+| Constant-time mode in verify mode, where duplicates are the slower class and unique chunks are held | under 2% apart | 7,229.2 and 7,251.9 cycles, 0.31% apart (simulator); 7,240.9 and 7,275.8 cycles, 0.48% apart (Verilator) | `make test`, top `perf_constant_time_verify` |
+| Constant-time mode, commands of 2 to 8 chunks | under 2% apart | 5,469.1 and 5,502.6 cycles, 0.61% apart (simulator); 5,471.3 and 5,511.7 cycles, 0.73% apart (Verilator) | `make test`, top `perf_constant_time_multi` |
+| Constant-time mode, a guessed write of content another tenant holds against one it does not | under 2% apart | 5,232.6 and 5,299.0 cycles, 1.25% apart (simulator); 5,246.5 and 5,277.9, 0.59% (Verilator) | `make test`, top `ct_waited_guess` |
+| Another domain's completion latency while a constant-time domain with far-apart means floods unique writes | mean and 99th percentile at most 5% above the run with the mode off | over 800 commands of the other domain per run: mean 4,284 against 4,297 cycles, 99th percentile 8,528 against 8,461 (+0.8%) in both simulators; 2,568 early releases counted in each | `make test`, top `ct_isolation` |
 | SHA farm, 24 engines busy | | 4,225 cycles per chunk per engine, 23.27 bytes per cycle | `make test`, `sha_farm` `back_to_back` |
-| Host read stream into chunk buffers | | 63.1 bytes per cycle | `make test`, `prp_dma` `throughput` |
+| Host read stream into chunk buffers | | 63.1 bytes per cycle | 63.1 bytes per cycle into the buffers, and 63.0 bytes per cycle of host writes |
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
-| Line and branch coverage of the RTL | 90% | with SGL: 99.7% of lines (6,122 of 6,139), 99.2% of branches (2,284 of 2,302), all 8 test-plan cover points hit, from the 488 passing Verilator runs of the `.ci/run` of 2dae88f (the target failed there only because two runs failed, see the CI row) | `make coverage` |
-| Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | release: 1.44 million cells, 321,211 flops, 405 macros, 726,929 square micrometres, layout estimate met by 49 ps; with SGL (3ac5a10): 1.61 million cells, 361,265 flops, 438 macros, 760,829 square micrometres, met by 45 ps | `make synth-full` |
-| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst` | `make pnr` |
-| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset | `make pnr` |
-| Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the models were not run again for this release, whose changes lie outside the protocol | `make model` |
-| Formal proofs | | 8 of 8 pass in 61 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
-| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two), and a share for later RTL | 36 rows (30 of the release, 6 drawn over the SGL blocks): 34 killed, 2 waived with equivalence proofs (M11, M38), in 48 s on eight cores in the `.ci/run` of 2dae88f; the proof of M38 was run again on the changed resolver and passes | `make mutants` |
-| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 70 minutes pinned to two cores with taskset on a clean clone, the other six cores busy with other work (lint 19 s, test 3,981 s, elab 3 s, coverage 7 s, formal 63 s, mutants 124 s, all passed); the CI run that landed the release revision took 1,505 s; with SGL, a `.ci/run` of 2dae88f on a clean clone on eight cores, with a layout call and other work beside it (load up to 37), took 40 minutes (lint 24 s, test 2,280 s, elab 3 s, coverage 9 s, formal 26 s, mutants 48 s) and failed `make test` and `make coverage` on two lines, `sgl_psdt_opcodes` (a test that did not yet expect this revision's answer to Dataset Management over SGL, fixed in c65a7f3) and `ct_isolation` in Verilator (past the old 900-second limit, now 1,800 s); on the final revision both passed again, `ct_isolation` in 411 s on the quiet machine | `.ci/run` |
+| LZ4 unit, 24 engines busy on incompressible chunks | 23 bytes per cycle (the plan's budget) | 57.5 bytes per cycle, all answered raw; compressed sizes equal to `LZ4_compress_default`'s on repeated and periodic chunks and about 6% larger on text-like ones (ratio 1.82 against 1.93), every result decoded by `LZ4_decompress_safe` | `make test`, `lz4` `throughput`, `kinds` |
+| Line and branch coverage of the RTL | 90% | 99.5% of lines (7,057 of 7,092), 98.7% of branches (2,691 of 2,726), the LZ4 unit at 96.6% and 93.4%, all 8 test-plan cover points hit, from the 526 passing Verilator runs of the two-core `.ci/run` of 3e47677 (the target failed there only because `wrr_urgent` failed, now a known failure) | `make coverage` |
+| Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | release: 1.44 million cells, 321,211 flops, 405 macros, 726,929 square micrometres, layout estimate met by 49 ps; with SGL (3ac5a10): 1.61 million cells, 361,265 flops, 438 macros, 760,829 square micrometres, met by 45 ps; after the later SGL work (94c3bac): 1.67 million cells, 373,503 flops, 457 macros, 773,248 square micrometres, met by 23 ps | `make synth-full` |
+| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst`; after the later SGL work, `prp_dma` and `qos` (3e47677) and `sha_farm` and the LZ4 unit on its own (94c3bac) were laid out again and pass every check (least setup slack +105 ps in `prp_dma`, least hold slack +12 ps at BC in `qos`, `sha_farm` and `lz4`), and the other eight units were not rerun | `make pnr` |
+| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset, and on 1,193,901 cells of 3e47677 with the testbench of 1e03be5, which expects the layout configuration's build register | `make pnr` |
+| Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the models were not run again for this release, whose changes lie outside the protocol; the extent store's message model, run ahead of its RTL, passes its eleven runs (the largest 2.3 million states in 100 s) and each of its four runs with a rule removed finds its counterexample | `make model` |
+| Formal proofs | | 8 of 8 pass in 61 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | 8 of 8 pass in 50 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) |
+| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two), and a share for later RTL | 42 rows (29 of the release's draws, since M15's line left the write engine, 5 over the SGL blocks, since M43's line left the walker, 4 over the namespace queues, the range-list move and the walker's list reads, M52 among them in place of M43, and 4 over the LZ4 unit): 40 killed and 2 waived, M11 with its equivalence proof and M38 with a proof that no longer passes (see the known issues); the whole table ran on bf14200 (39 killed, M43 line-gone, 2 waived) and M52 alone on 25abd37 (killed) | `make mutants` |
+| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 98.5 minutes pinned to two cores with taskset on a clean clone of 3e47677, nothing else on those cores (lint 26 s, test 5,682 s, elab 3 s, coverage 8 s, formal 50 s, mutants 145 s), against 70 minutes before SGL; `make test` and `make coverage` failed there only on `wrr_urgent`, and `make mutants` on M47 (which named a test that never queues a prefetch, since changed) and M43 (line gone, since retired); the CI run that landed the release revision took 1,505 s on eight cores, and one of 2dae88f with SGL 40 minutes on eight cores beside a layout call | `.ci/run` |
 
-The performance figures of the release come from the CI run of revision
-8ab33d0, and the SGL figures from a `.ci/run` of revision 2dae88f on a clean
-clone, in both simulators with the seeds of `dv/top/tests.txt`. `make test`
-fails if a target is missed in either. Synthesis and layout of the release
-ran on revision 3ba62a2, whose RTL, constraints and layout scripts are those
-of the release, and those with SGL on revision 3ac5a10, whose RTL is that of
-this revision.
+The performance, coverage and CI figures come from the two-core `.ci/run` of
+revision 3e47677 on a clean clone, in both simulators with the seeds of
+`dv/top/tests.txt`. Its RTL differs from this revision's only in the SHA and
+LZ4 farms' shared read port, and the new SHA farm RTL was proved equal to a
+netlist of the old one. `make test` fails if a target is missed in either simulator. The
+LZ4 figures come from that run's unit tests. Synthesis and layout of the
+release ran on revision 3ba62a2, those with SGL on revision 3ac5a10, and the
+later ones on the revisions that `syn/README.rst` gives.
 
 ## Known issues
 
 Each line gives the issue and its reason or state.
 
 Features not built, failing tests and open checks:
-- Dataset Management over SGL is not built. A deallocate (or a Dataset
-  Management without it) with PSDT 01b or 10b passes fetch and completes with
-  Invalid Field in Command and no effect, as the specification says for this
-  revision. The top-level test `sgl_dsm_split_ranges`, which expects the
-  planned behaviour, is on the known-failures list.
-- The planned prefetch of the first list beat of every queued SGL command is
-  not built. A namespace walks one multi-chunk SGL command at a time, when it
-  heads its queue, so a namespace fed only multi-chunk SGL commands splits
-  about one command per list round trip. Commands of one chunk need no walk,
-  which is why the unique-write target holds for 4 KiB SGL writes.
+- LZ4 compression is not built into the block. The compression unit
+  `cbg_lz4` is built and passes its own tests, but the extent store, the
+  decoders and the changes to the sequencer, the map, the index, the back end
+  and completion posting that the specification describes are not, and no
+  top-level test compresses data.
 - The top-level test `token_buckets` fails its own bound and is on the
-  known-failures list. A reader's 99th-percentile latency beside two
-  token-throttled read floods grows 24.9% to 36.9% (simulator) and 23.6% to
-  31.7% (Verilator) over seeds 1 to 6, against the 25% that the test borrows
-  from the read-isolation target. The growth is queueing at the host write
-  engine, which every namespace shares: the floods read unwritten chunks, so
-  their zeros and the reader's data are written one task at a time in queue
-  order, and a bucket refill releases flood commands in bunches. The
-  specification does not divide the host write path between namespaces, and
-  the requirements' read-isolation target itself is met
-  (`perf_read_isolation`). The measurements are in `dv/top/failures.md`.
+  known-failures list after two attempts at the design. A reader's
+  99th-percentile latency beside two token-throttled read floods grows 18.4%
+  to 32.5% (simulator) and 14.9% to 34.4% (Verilator) over seeds 1 to 6,
+  against the 25% that the test borrows from the read-isolation target
+  (before the round robin of host data moves it was 24.9% to 36.9% and 23.6%
+  to 31.7%). The host write engine now serves namespaces in turn, so each
+  flood task ahead of the reader is one of a bounded round, but the reader
+  alone keeps the engine 55% busy and gets one turn in three while a bucket
+  refill keeps both floods backlogged. The requirements' read-isolation
+  target itself is met (`perf_read_isolation`). The measurements are in
+  `dv/top/failures.md`.
+- The top-level test `wrr_urgent` is on the known-failures list. The SQ
+  fetch unit has not changed since the release, where the test passed, but a
+  shift of a few cycles elsewhere made it count weighted SQE bursts as
+  overtaking the urgent SQ. Probes showed those to be legal (the urgent
+  burst's last beat was still in the fetch unit's beat FIFO), and the test
+  now measures from that point. It still counts 1 or 2 bursts issued just
+  after fetch tags free (Verilator seed 1, simulator seeds 2 and 5), which
+  may be urgent grants waiting for a tag that the unit still holds, as its
+  document allows. When a fetch tag is freed is not specified, so this is
+  not settled. The case is in `dv/top/failures.md`.
 - The gate-level test runs on the layout top only, because the full
   netlist (1.44 million cells) is too slow to simulate.
-- Two mutants are waived as equivalent (M11 and M38). Their eqy proofs take
-  up to 35 minutes each, so CI does not rerun them; they were run on the
-  current text of both modules (M38 again after the resolver gained its SGL
-  output).
+- Two mutants are waived (M11 and M38), and only M11's equivalence proof
+  passes. The namespace queues changed the resolver's outputs, and M38's proof
+  now leaves one of its 509 partitions (`pend_valid`) unproved at induction
+  depths 2 and 8, so the M38 waiver is not established. It stays in
+  `dv/mutants/waivers.txt` with that said. The proofs take up to 35 minutes
+  each, so CI does not rerun them.
 - The proofs run at small sizes: a 5-entry free ring with 2-bit values, the
   SHA dispatcher with 4 namespaces in 3 domains, the namespace dispatcher
   with 2 namespaces of unit cost, and the back end with 4 namespaces in 2
@@ -229,7 +262,11 @@ Features not built, failing tests and open checks:
 - The protocol models check the full mix of task kinds at two tasks only,
   and at three tasks verify mode never meets reads or partial writes. They
   leave out DRAM error responses. The store runs take up to 276 s of their
-  300 s limit on a loaded eight-core machine.
+  300 s limit on a loaded eight-core machine, and on a machine loaded six
+  times over `protocol_hazard` ran past the limit twice and
+  `protocol_store_single` once. The extent model checks one domain, two slots
+  and four sectors a block, and the full mix at two tasks only, and leaves out
+  verify mode, decoder errors, partial writes and resets.
 - Constant-time mode has no top-level test of verify mode with multi-chunk
   writes. A multi-chunk command completes with its slowest chunk, so unique
   commands of 2 to 8 chunks come out 0.2% to 0.8% slower than duplicates,
@@ -241,18 +278,40 @@ Features not built, failing tests and open checks:
   early releases are tested only by the directed tests (`ct_share`,
   `ct_share_zero` and `ct_share_over` in `cq_post`, `ct_isolation` and
   `ct_share_zero` at the top level).
-- The top-level test `ct_isolation` runs 450 to 520 seconds in Verilator on
-  a quiet machine. With SGL built, in a CI run on an eight-core machine whose
-  load stood at 35, it ran past the old 900-second limit of a test, which is
-  now 1,800 seconds.
+- The top-level test `ct_isolation` runs about 360 seconds in Verilator on a
+  quiet machine with its 800 commands per run. The limit of a test is 1,800
+  seconds, which a run can reach on a heavily loaded machine.
 - The top-level assertion that write data follows an address offered at a
   master port within 256 cycles uses an estimated bound, sized for data
   writes that first read the chunk buffer, not a measured one.
-- The DRAM and host models' mode that takes an address only with write data
-  accepts a beat of an earlier burst as that data, which is legal but looser
-  than a slave that waits for the address's own first beat.
+- The ready mode `aw_with_w` of the DRAM and host models accepts a beat of an
+  earlier burst as the data that releases an address. The strict mode
+  `aw_with_own_w` waits for the address's own first beat and runs on both
+  ports in five mixed-traffic lines, in Verilator only.
 
 Design limits:
+- A Dataset Management command over SGL holds one chunk buffer of its
+  namespace from the head of its queue until its last range is used. Its
+  move gives the buffer back and tries again when the namespace's buffer
+  grant drops, so with the shared pool nearly empty it can lose to other
+  namespaces' tasks many times (460 retries for 77 moves in the unit test
+  `sgl_dsm`, where every floor is 0), and no bound on that wait is proved.
+  The DMA unit returns such a buffer only in a cycle without a buffer
+  reference from the sequencer, also with no proved bound.
+- The list prefetch keeps four two-beat windows per namespace, which takes
+  16 register files in the walker instead of 8 and about 3,100 more flops,
+  and the namespace queues of host data moves add a descriptor RAM (three
+  register files in the layout configuration), so `cbg_prp_dma` has 63 macros
+  in the layout configuration's synthesis, against 47 with SGL alone.
+- The LZ4 unit answers a constant-time request exactly 4,875 cycles after the
+  chunk's last line arrived only while its response port is ready and no
+  fixed-time write-back line waits more than 8 cycles for the buffer port.
+  Text-like chunks take about one cycle per byte, half of them reach the
+  4,096-cycle matching limit (the rest of such a chunk is stored as
+  literals), and their ratio is about 6% below `LZ4_compress_default`'s. Each
+  engine keeps three copies of the chunk, one per read port, about four
+  times the RAM the plan estimated. Its testbench runs the full
+  configuration only.
 - A list that loops costs a host round trip for every pass until the walk
   reaches its bound (floor(T / 2) + 16 descriptors at task creation, 2,064
   per task at DMA time), so a bare two-segment loop in a large command took
@@ -265,9 +324,6 @@ Design limits:
   keeps a copy of each waiting task's record, and the walker keeps each
   namespace's list position in flops. Its descriptor step is the SGL path
   with the least margin in the synthesis estimate.
-- Firmware learns from its own build whether SGL support is built, since no
-  register shows it, and reports the SGLS value of the register header only
-  then.
 - After a DRAM error the block table, free ring and index are rebuilt by
   firmware. A failed allocate leaks its block, and a failed write-back can
   leave a count too low, so nothing may allocate before the rebuild.
@@ -320,28 +376,33 @@ Design limits:
   shape the shares only while more SQs are backlogged than the 16 fetch tags
   can serve.
 - Chained PRP lists are walked one read per list page, and the host write
-  engine streams one task at a time (60.2 bytes per cycle).
-- `cbg_index.sv` holds about 640 lines of logic, and `cbg_sgl_resolve.sv` and
-  `cbg_sgl_walk.sv` about 600 each, at the split limit.
+  engine streams one task at a time (63.0 bytes per cycle), starting the
+  buffer reads of the next while the last lines of the current one are on
+  their way. DMA requests are still resolved in arrival order, so a request
+  can wait behind the PRP list reads of earlier requests (at most eight
+  first-page reads and one chain walk).
+- `cbg_index.sv` holds about 640 lines of logic, and `cbg_sgl_resolve.sv`,
+  `cbg_prp_split.sv` and `cbg_prp_dma.sv` (mostly instances and wiring) about
+  600 each, at the split limit.
 - The back end must take a write command before it sees that write's data,
   because the block offers a write's first beat only after its command was
   taken.
-- CI misses its two-core time target: pinned to two cores the run took 70
-  minutes against 60, nearly all of it in `make test`, after two attempts at
-  shortening it (faster compiles of eleven testbenches, a compiler cache, one
-  lint and elaboration per core). Every test runs in both simulators, the
-  top-level runs take about 3,500 CPU seconds, the fifteen Verilator builds
-  took 1,924 s of wall time in that run (two at a time, `sq_fetch` alone
-  538 s), the simulator elaborates the top level again for every test line,
-  and `ct_isolation` alone runs 531 s in Verilator. That was before SGL
-  support. SGL adds six testbenches and eleven top-level lines, and the
-  two-core time with it has not been measured. The eight-core run with SGL
-  took 40 minutes against 30 on a machine shared with a layout call.
+- CI misses its two-core time target, listed after three attempts at
+  shortening it. Pinned to two cores, the run of 3e47677 took 98.5 minutes
+  against 60 (before SGL it took 70), 5,682 s of it in `make test`. This
+  revision's attempt ran `ct_isolation` on 800 commands instead of 1,200
+  (500 to 360 s in Verilator), built the two `sq_fetch` testbenches at -O0
+  (911 to 284 s) and ran 16 ready-mode repeats in Verilator alone, but the
+  SGL testbenches and top-level lines have been added since the 70-minute
+  run, `perf_unique_writes_sgl_32k` alone runs 412 s in Verilator,
+  the Verilator builds took about 28 minutes before the first test ran, and
+  the simulator elaborates the top level again for every test line. The
+  eight-core time of this revision is not measured.
 - In layout the port clock has one latency for both corners, so hold repair
   pads output paths by the gap between the fast and slow trees: 21,087 of the
   56,877 cells of `chunk_buf` are hold buffers. Hold at the fast corner is
-  met with 3 to 7 ps to spare in `qos`, `meta_cache`, `prp_dma` and
-  `sq_fetch`.
+  met with 5 to 7 ps to spare in `meta_cache` and `sq_fetch` (13 and 14 ps in
+  `qos` and `prp_dma` since they were laid out again).
 - The layout moves the register files of `cq_post`, `prp_dma` and `sq_fetch`
   off the M3 and M5 tracks with a script written for the pin geometry of
   `fakeregfile_128x64`. A change of macro needs that geometry checked again.
