@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/cbg_pkg.sv
 -f rtl/common/common.f
 -f rtl/lz4/lz4.f

@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/cbg_pkg.sv
 -f rtl/common/common.f
 -f rtl/sha_farm/sha_farm.f

@@ -448,15 +448,12 @@ module tb_sha_farm;
     end
   endtask
 
+  `include "cbg_drr_share.svh"
+
   // Saturated namespaces share the engines by their weights
   task automatic test_fairness();
     int unsigned window = 100_000;
     int unsigned cap = NumTags / FairNs - 4;
-    real         dom_total;
-    real         ns_total                   [FairNs];
-    real         ideal;
-    real         share;
-    real         deviation;
     bit          feeding;
     void'($value$plusargs("window=%d", window));
     max_cycles = longint'(window) + 20 * ChunkCycles;
@@ -485,30 +482,8 @@ module tb_sha_farm;
       end
     join
 
-    // Ideal share from the weights of the active domains and namespaces
-    dom_total = 0.0;
-    for (int n = 0; n < int'(FairNs); n++) begin
-      bit first_of_domain;
-      first_of_domain = 1'b1;
-      ns_total[n] = 0.0;
-      for (int m = 0; m < int'(FairNs); m++) begin
-        if (fair_domain[m] == fair_domain[n]) ns_total[n] += real'(fair_ns_weight[m]);
-        if ((m < n) && (fair_domain[m] == fair_domain[n])) first_of_domain = 1'b0;
-      end
-      if (first_of_domain) dom_total += real'(fair_dom_weight[n]);
-    end
-    for (int n = 0; n < int'(FairNs); n++) begin
-      ideal = (real'(fair_dom_weight[n]) / dom_total) * (real'(fair_ns_weight[n]) / ns_total[n]);
-      share = real'(ns_window_done[n]) / real'(window_done);
-      deviation = (share - ideal) / ideal;
-      $display(
-          "%s: namespace %0d (weight %0d) in domain %0d (weight %0d): %0d of %0d chunks, share %0.4f, ideal %0.4f, off by %0.2f%%",
-          test_name, n, fair_ns_weight[n], fair_domain[n], fair_dom_weight[n], ns_window_done[n],
-          window_done, share, ideal, 100.0 * deviation);
-      if ((deviation > 0.05) || (deviation < -0.05)) begin
-        $error("namespace %0d share off by more than 5%%", n);
-      end
-    end
+    check_drr_shares(test_name, fair_domain, fair_ns_weight, fair_dom_weight, ns_window_done,
+                     window_done);
     drain();
   endtask
 
