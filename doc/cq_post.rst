@@ -24,6 +24,27 @@ reach the record.
    * - ``cbg_cq_post_irq``
      - Interrupt coalescing per MSI-X vector.
 
+Queue table
+-----------
+
+Firmware writes a CQ entry as four words, and the entry takes effect on word
+3 (interface specification, Queues). We stage each of words 0 to 2 together
+with the CQ it was written for. A word 3 applies the staged base (words 0 and
+1) and the staged size and vector (word 2) only if they were staged for its
+own CQ, and every word 3 then drops what is staged. A word 3 written alone
+therefore changes only the enable, interrupt and coalescing fields, and the
+CQ keeps its base, size and vector. For example, after CQs 0 to 4 are created
+in order, the last words 0 to 2 written are CQ 4's, and yet a word 3 that
+disables CQ 2 and one that enables it again leave CQ 2's CQEs in CQ 2's
+memory. The SQ unit keeps its copy of each CQ's size by the same rule, so the
+two units agree on it. The base RAM has no write mask, so a new base needs
+both of its words staged for the CQ.
+
+The statistics ``cmd_done`` and ``cmd_error`` pulse when the write response
+of a CQE is back and count I/O completions only. The CQE of an admin command
+(from SQ 0) is not counted, and the CQE of an I/O command is counted whatever
+its write response.
+
 Store shares of the constant-time hold
 --------------------------------------
 
@@ -167,6 +188,16 @@ request covers is hit often. ``irq_late_b`` writes pairs of CQEs on one CQ
 with count 0 and time 0, their responses three cycles apart and ready held
 high, so the first request is taken one cycle after the second response. Each
 pair must make exactly one request.
+
+Every test also counts the ``cmd_done`` and ``cmd_error`` pulses against the
+I/O CQEs written and those with an error status. ``admin_stats`` completes
+22 admin commands, one of them failed, and requires both counts to stay at 0
+until I/O commands complete. ``cq_reenable``, ``cq_irq_off`` and
+``cq_staged_other`` rewrite word 3 of CQ 2 alone when other words were
+staged last: to disable and enable it again, to turn its interrupts off, and
+right after words 0 to 2 of CQ 3. Each checks the address of every later CQE
+of CQ 2 from its expected entry on, past a wrap of the queue.
+``cq_reenable`` then gives CQ 2 a new base and size while it is disabled.
 
 The testbench's constant-time model keeps the held results it expects in the
 store and predicts every early release from the shares. ``ct_share`` takes

@@ -87,25 +87,46 @@ module cbg_cq_post_queue
   // ---------------------------------------------------------------------------
 
   logic  [NumIndex-1:0] enabled;
-  qptr_t                size       [NumIndex];
-  qptr_t                tail       [NumIndex];
-  qptr_t                head       [NumIndex];
+  qptr_t                size         [NumIndex];
+  qptr_t                tail         [NumIndex];
+  qptr_t                head         [NumIndex];
   logic  [NumIndex-1:0] phase;
-  logic  [        31:0] staged_word[       3];
-  logic                 table_last;
+  logic                 table_write;
   logic                 table_hit;
+  logic                 table_last;
+  logic  [CqIndexW-1:0] table_index;
+  logic  [        31:0] staged_word  [       3];
+  logic  [CqIndexW-1:0] staged_index [       3];
+  logic  [         2:0] staged_valid;
+  logic                 base_apply;
+  logic                 word2_apply;
 
-  assign table_hit  = tbl_wr_valid && tbl_wr.table_id == TblCq && 32'(tbl_wr.index) < NumCq;
-  assign table_last = table_hit && tbl_wr.word == 4'd3;
+  assign table_write = tbl_wr_valid && tbl_wr.table_id == TblCq;
+  assign table_hit   = table_write && 32'(tbl_wr.index) < NumCq;
+  assign table_last  = table_hit && tbl_wr.word == 4'd3;
+  assign table_index = tbl_wr.index[CqIndexW-1:0];
 
-  // Words 0 to 2 wait here for the word 3 of the same entry
+  // Words 0 to 2 are staged with their entry, and a word 3 applies only those
+  // of its own entry. Any word 3 drops them, as the SQ unit's copy of the CQ
+  // size does, so that both units agree on the size after a word 3 alone.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      staged_word <= '{default: '0};
+      staged_word  <= '{default: '0};
+      staged_index <= '{default: '0};
+      staged_valid <= '0;
+    end else if (table_write && tbl_wr.word == 4'd3) begin
+      staged_valid <= '0;
     end else if (table_hit && tbl_wr.word < 4'd3) begin
-      staged_word[tbl_wr.word[1:0]] <= tbl_wr.data;
+      staged_word[tbl_wr.word[1:0]]  <= tbl_wr.data;
+      staged_index[tbl_wr.word[1:0]] <= table_index;
+      staged_valid[tbl_wr.word[1:0]] <= 1'b1;
     end
   end
+
+  // The base RAM has no write mask, so the base needs both of its words
+  assign base_apply = table_last && staged_valid[1:0] == 2'b11
+      && staged_index[0] == table_index && staged_index[1] == table_index;
+  assign word2_apply = table_last && staged_valid[2] && staged_index[2] == table_index;
 
   // Base addresses
   logic                      base_read;
@@ -119,8 +140,8 @@ module cbg_cq_post_queue
   ) u_bases (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(table_last),
-      .wr_addr(tbl_wr.index[CqIndexW-1:0]),
+      .wr_en(base_apply),
+      .wr_addr(table_index),
       .wr_data({staged_word[1], staged_word[0]}),
       .rd_en(base_read),
       .rd_addr(base_read_index),
@@ -378,8 +399,10 @@ module cbg_cq_post_queue
           irq_enabled[cq] <= tbl_wr.data[1];
           coalesce_count[cq] <= tbl_wr.data[15:8];
           coalesce_time[cq] <= tbl_wr.data[23:16];
-          size[cq] <= staged_word[2][QSizeW-1:0];
-          vector[cq] <= staged_word[2][16+:VectorW];
+          if (word2_apply) begin
+            size[cq]   <= staged_word[2][QSizeW-1:0];
+            vector[cq] <= staged_word[2][16+:VectorW];
+          end
           if (tbl_wr.data[0] && !enabled[cq]) begin
             tail[cq]  <= '0;
             head[cq]  <= '0;
@@ -549,8 +572,9 @@ module cbg_cq_post_queue
       written_valid <= b_fire && host_b.resp == 2'b00;
       written_cqid <= pending_head.cqid;
       cqe_error <= b_fire && host_b.resp != 2'b00;
-      cmd_done <= b_fire;
-      cmd_error <= b_fire && pending_head.error;
+      // Statistics count I/O completions only
+      cmd_done <= b_fire && pending_head.sqid != '0;
+      cmd_error <= b_fire && pending_head.error && pending_head.sqid != '0;
     end
   end
 

@@ -29,6 +29,7 @@ module tb_cq_post;
   bit no_coalesce = 0;
   bit b_hold = 0;
   bit share_vectors = 1;
+  bit distinct_sizes = 0;
   int ct_percent = 0;
   int hold_slack = 6;
   int stall_limit = 0;
@@ -185,7 +186,7 @@ module tb_cq_post;
   task automatic setup_queues();
     foreach (cq_ids[i]) begin
       int q = cq_ids[i];
-      cq_size[q]   = 3 + $urandom_range(0, 9);
+      cq_size[q]   = distinct_sizes ? 4 + 2 * i : 3 + $urandom_range(0, 9);
       cq_base[q]   = BaseRegion + longint'(q) * 64'h1_0000 + 64'(16 * $urandom_range(0, 3));
       // CQs 1 and 2 share a vector, and CQ 3, without interrupts, shares CQ 0's
       cq_vector[q] = (q * 5 + 1) % 2048;
@@ -203,11 +204,19 @@ module tb_cq_post;
         cq_count[q] = $urandom_range(0, 3);
         cq_time[q]  = ($urandom_range(0, 1) == 1) ? $urandom_range(1, 3) : 0;
       end
-      table_write(q, 0, cq_base[q][31:0]);
-      table_write(q, 1, cq_base[q][63:32]);
-      table_write(q, 2, {5'b0, 11'(cq_vector[q]), 16'(cq_size[q])});
-      table_write(q, 3, {8'b0, 8'(cq_time[q]), 8'(cq_count[q]), 6'b0, 1'(cq_irq[q]), 1'b1});
+      write_cq_words(q);
+      table_write(q, 3, cq_word3(q, 1'b1));
     end
+  endtask
+
+  function automatic logic [31:0] cq_word3(int q, bit enabled);
+    return {8'b0, 8'(cq_time[q]), 8'(cq_count[q]), 6'b0, 1'(cq_irq[q]), enabled};
+  endfunction
+
+  task automatic write_cq_words(int q);
+    table_write(q, 0, cq_base[q][31:0]);
+    table_write(q, 1, cq_base[q][63:32]);
+    table_write(q, 2, {5'b0, 11'(cq_vector[q]), 16'(cq_size[q])});
   endtask
 
   // ---------------------------------------------------------------------------
@@ -880,11 +889,12 @@ module tb_cq_post;
   logic [127:0] cq_entry[NumQueues][int];
   bit cq_unconsumed[NumQueues][int];
   longint unsigned aw_queue[$];
+  longint unsigned cqe_addresses[$];
   haxi_w_t w_queue[$];
   b_entry_t b_queue[$];
   int b_errors_sent = 0;
-  int b_sent = 0;
-  int error_statuses = 0;
+  int io_b_sent = 0;
+  int io_error_statuses = 0;
 
   always @(posedge clk) begin
     #1;
@@ -977,6 +987,7 @@ module tb_cq_post;
       $error("CQE write strobes %h for lane %0d", beat.strb, lane);
       errors++;
     end
+    cqe_addresses.push_back(addr);
     cqe = cqe_t'(beat.data >> (128 * lane));
     position = int'((addr - cq_base[q]) >> 4);
     if (cq_unconsumed[q].exists(position) && cq_unconsumed[q][position]) begin
@@ -1026,10 +1037,12 @@ module tb_cq_post;
     if (rst_n && host_b_valid && host_b_ready) begin
       automatic b_entry_t entry = b_queue[0];
       b_taken <= 1'b1;
-      b_sent++;
       if (entry.slot >= 0) begin
         commands[entry.slot].b_done = 1;
-        if (commands[entry.slot].status != StsSuccess) error_statuses++;
+        if (!commands[entry.slot].admin) begin
+          io_b_sent++;
+          if (commands[entry.slot].status != StsSuccess) io_error_statuses++;
+        end
       end
       if (entry.error) b_errors_sent++;
       else if (cq_irq[entry.q] != 0) begin
@@ -1311,6 +1324,169 @@ module tb_cq_post;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Queue table rewrites and statistics
+  // ---------------------------------------------------------------------------
+
+  // A directed command on the SQ sq_ids[sq_index]: an admin command answered
+  // through the admin port, or an I/O command without tasks whose split
+  // carries the status
+  task automatic queue_command(int sq_index, status_t status);
+    int slot;
+    int sqid = sq_ids[sq_index];
+    int q = sq_to_cq[sq_index];
+    cmd_open_t open;
+
+    wait (free_slots.size() > 0);
+    slot = free_slots.pop_front();
+    outstanding_per_cq[q]++;
+    commands[slot] = '{default: 0};
+    commands[slot].active = 1;
+    commands[slot].sqid = sqid;
+    commands[slot].cqid = q;
+    commands[slot].cid = next_cid[sqid];
+    next_cid[sqid] = (next_cid[sqid] + 1) % 65536;
+    commands[slot].admin = (sqid == 0);
+    commands[slot].status = status;
+    slot_by_key[key_of(sqid, commands[slot].cid)] = slot;
+
+    open = '0;
+    open.slot = slot_t'(slot);
+    open.sqid = qid_t'(sqid);
+    open.cqid = qid_t'(q);
+    open.cid = 16'(commands[slot].cid);
+    open.admin = commands[slot].admin;
+    open.status = StsSuccess;
+    if (commands[slot].admin) begin
+      commands[slot].dw0 = $urandom;
+      admin_pool.push_back('{slot, 2, 0, status, 0, 0, CtNone, 0});
+    end else begin
+      split_pool.push_back('{slot, 0, 0, status, 0, 0, CtNone, 0});
+    end
+    open_queue.push_back(open);
+    expected_cqes++;
+    issued_commands++;
+  endtask
+
+  // Posts count commands of the SQ sq_ids[sq_index] and checks that their CQEs
+  // fill the entries of its CQ in order from first_entry
+  task automatic post_and_check(int sq_index, int count, int first_entry);
+    int q = sq_to_cq[sq_index];
+    int first = cqe_addresses.size();
+    int entry;
+    longint unsigned expected;
+
+    for (int i = 0; i < count; i++) queue_command(sq_index, StsSuccess);
+    wait_idle_commands();
+    if (cqe_addresses.size() != first + count) begin
+      $error("%0d CQE writes for %0d commands", cqe_addresses.size() - first, count);
+      errors++;
+    end
+    for (int i = 0; i < count && first + i < cqe_addresses.size(); i++) begin
+      entry = (first_entry + i) % (cq_size[q] + 1);
+      expected = cq_base[q] + 64'(16 * entry);
+      if (cqe_addresses[first+i] != expected) begin
+        $error("CQE %0d of CQ %0d written to %h, expected %h (entry %0d)", i, q,
+               cqe_addresses[first+i], expected, entry);
+        errors++;
+      end
+    end
+  endtask
+
+  // Every CQE of the CQ consumed and its head doorbell rung
+  task automatic settle_cq(int q);
+    wait (consumed_since_db[q] == 0 && db_queue.size() == 0);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // The host starts over on a CQ that firmware has enabled again
+  function automatic void restart_host_view(int q);
+    host_head[q] = 0;
+    host_phase[q] = 1'b1;
+    db_head[q] = 0;
+    consumed_since_db[q] = 0;
+    cq_unconsumed[q].delete();
+    cq_entry[q].delete();
+  endfunction
+
+  // SQ 3 posts on CQ 2. CQ 128 is set up last, so its words 0 to 2 were the
+  // last written before any word 3 of CQ 2 alone, and the sizes of the CQs
+  // differ. Each case starts with four CQEs on CQ 2.
+  task automatic cq_word3_sequence();
+    int entry;
+
+    post_and_check(3, 4, 0);
+    settle_cq(2);
+    entry = host_head[2];
+    case (test_name)
+      "cq_reenable": begin
+        table_write(2, 3, cq_word3(2, 1'b0));
+        restart_host_view(2);
+        repeat (200) @(posedge clk);
+        table_write(2, 3, cq_word3(2, 1'b1));
+        post_and_check(3, cq_size[2] + 4, 0);
+
+        // New base and size while disabled, through all four words
+        settle_cq(2);
+        table_write(2, 3, cq_word3(2, 1'b0));
+        restart_host_view(2);
+        cq_base[2] = BaseRegion + 64'h2_8000;
+        cq_size[2] = cq_size[2] + 3;
+        write_cq_words(2);
+        table_write(2, 3, cq_word3(2, 1'b1));
+        post_and_check(3, cq_size[2] + 4, 0);
+      end
+      "cq_irq_off": begin
+        cq_irq[2] = 0;
+        table_write(2, 3, cq_word3(2, 1'b1));
+        post_and_check(3, cq_size[2] + 4, entry);
+      end
+      default: begin
+        // Words 0 to 2 of CQ 3 with its own values, then word 3 of CQ 2 alone
+        write_cq_words(3);
+        cq_irq[2] = 0;
+        table_write(2, 3, cq_word3(2, 1'b1));
+        post_and_check(3, cq_size[2] + 4, entry);
+        post_and_check(4, 2, host_head[3]);
+      end
+    endcase
+  endtask
+
+  // Admin completions count in neither cmd_done nor cmd_error, whatever
+  // their status or write response. I/O completions do, also one whose CQE
+  // write got an error response.
+  task automatic admin_stats_sequence();
+    for (int i = 0; i < 22; i++) queue_command(0, (i == 9) ? status_t'({3'd1, 8'h0D}) : StsSuccess);
+    wait_idle_commands();
+    if (done_stats != 0 || error_stats != 0) begin
+      $error("22 admin completions counted %0d done and %0d errors", done_stats, error_stats);
+      errors++;
+    end
+
+    queue_command(1, StsSuccess);
+    queue_command(3, StsWriteFault);
+    queue_command(0, StsInvalidField);
+    queue_command(4, StsSuccess);
+    wait_idle_commands();
+    if (done_stats != 3 || error_stats != 1) begin
+      $error("3 I/O completions, 1 failed, counted %0d done and %0d errors", done_stats,
+             error_stats);
+      errors++;
+    end
+
+    b_error_percent = 100;
+    queue_command(0, StsSuccess);
+    wait_idle_commands();
+    queue_command(1, StsSuccess);
+    wait_idle_commands();
+    b_error_percent = 0;
+    if (done_stats != 4 || error_stats != 1 || b_errors_sent != 2) begin
+      $error("write errors on an admin and an I/O CQE: %0d done, %0d errors, %0d write errors",
+             done_stats, error_stats, b_errors_sent);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Reset in mid-traffic
   // ---------------------------------------------------------------------------
 
@@ -1357,7 +1533,7 @@ module tb_cq_post;
     end
     {expected_cqes, seen_cqes, freed_slots, issued_commands, discards} = '0;
     discard_returned = 0;
-    {b_errors_sent, b_sent, error_statuses, bad_db_expect, bad_db_seen} = '0;
+    {b_errors_sent, io_b_sent, io_error_statuses, bad_db_expect, bad_db_seen} = '0;
     {cqe_error_events, done_stats, error_stats, msix_stats, msix_seen} = '0;
     repeat (3) @(posedge clk);
 
@@ -1444,6 +1620,14 @@ module tb_cq_post;
         msix_ready_percent = 100;
         discard_percent = 0;
       end
+      "cq_reenable", "cq_irq_off", "cq_staged_other", "admin_stats": begin
+        distinct_sizes = 1;
+        no_coalesce = 1;
+        commands_to_run = 0;
+        ready_percent = 100;
+        msix_ready_percent = 100;
+        discard_percent = 0;
+      end
       "b_error": b_error_percent = 5;
       "backpressure": begin
         ready_percent = 25;
@@ -1516,6 +1700,9 @@ module tb_cq_post;
     if (test_name == "ct_share_zero") ct_share_zero_sequence();
     if (test_name == "ct_share_over") ct_share_over_sequence();
     if (test_name == "irq_late_b") late_b_sequence();
+    if (test_name == "cq_reenable" || test_name == "cq_irq_off" || test_name == "cq_staged_other")
+      cq_word3_sequence();
+    if (test_name == "admin_stats") admin_stats_sequence();
 
     // Doorbells the DUT must refuse
     db_queue.push_back('{qid: 8'(1), value: qptr_t'(cq_size[1] + 1)});
@@ -1556,9 +1743,10 @@ module tb_cq_post;
       $error("%0d cqe_error events for %0d error responses", cqe_error_events, b_errors_sent);
       errors++;
     end
-    if (done_stats != b_sent || error_stats != error_statuses || msix_stats != msix_seen) begin
-      $error("stats done %0d/%0d error %0d/%0d msix %0d/%0d", done_stats, b_sent, error_stats,
-             error_statuses, msix_stats, msix_seen);
+    if (done_stats != io_b_sent || error_stats != io_error_statuses || msix_stats != msix_seen)
+    begin
+      $error("stats done %0d/%0d error %0d/%0d msix %0d/%0d", done_stats, io_b_sent, error_stats,
+             io_error_statuses, msix_stats, msix_seen);
       errors++;
     end
     if (bad_db_seen != bad_db_expect) begin
