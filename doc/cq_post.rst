@@ -170,8 +170,8 @@ Numbers for verification
      - count + 1 CQEs in the group
    * - Time tick
      - 256 cycles
-   * - Write response at the unit to the earliest request of a new group
-     - 3 cycles
+   * - Write response taken at the unit to ``msix_valid`` of a new group
+     - 4 cycles (5 from the pins)
    * - Cycles after a take without a request of the same vector
      - 3
 

@@ -90,8 +90,9 @@ Host DMA
 
 Every host access is an INCR burst of 64-byte beats (``awsize`` and ``arsize``
 are 6). An address may be aligned to four bytes only. Its data then sits on the
-byte lanes that AXI gives for that address, and write strobes mark exactly the
-bytes written. No burst crosses a 4 KiB boundary. IDs 0 to 127 belong to PRP
+byte lanes that AXI gives for that address. A write's address may lie below its
+first byte within the first beat, and the strobes mark exactly the bytes
+written. No burst crosses a 4 KiB boundary. IDs 0 to 127 belong to PRP
 list and data reads and to data writes, IDs 128 to 255 to SQE fetches and CQE
 writes. Read data of different IDs may be interleaved by the host. An error
 response (SLVERR or DECERR) is handled as described in `Errors`_.
@@ -216,7 +217,8 @@ Namespaces
    * - domain
      - Dedup domain, 0 to 15. Content is shared only within a domain.
    * - dedup
-     - 1 to look up and share content, 0 to store every chunk as a new block.
+     - 1 to look up and share content, 0 to store every nonzero chunk as a
+       new block.
    * - verify
      - 1 to compare a hit's stored block with the new data before sharing.
    * - const_time
@@ -270,10 +272,11 @@ Queues
 
 Firmware creates every queue, the admin pair included, by writing four words
 of the queue's table entry in order, without interleaving the words of two
-entries. The entry takes effect when word 3 is written, and enabling a queue
-resets its pointers (CQ phase starts at 1). A write of word 3 alone applies
-the words 0 to 2 last written for the same entry, so firmware can stop or
-restart an SQ by rewriting word 3.
+entries. The entry takes effect when word 3 is written. Enabling a disabled
+queue resets its pointers (CQ phase starts at 1), and word 3 of an enabled
+queue keeps them. A write of word 3 alone applies the words 0 to 2 last
+written for the same entry, so firmware can stop or restart an SQ by
+rewriting word 3.
 
 .. list-table::
    :header-rows: 1
@@ -302,9 +305,16 @@ enabled that signals on it. A CQ with interrupts disabled posts its CQEs as
 usual and they do not count toward its vector. The CQEs written on a vector
 since its last request form one group, and the vector is requested when the
 group holds ``count + 1`` CQEs or when the time limit runs out, whichever
-comes first. The time limit runs out between ``(time - 1) x 256`` and
-``time x 256`` cycles, plus a few cycles, after the write response of the
-group's first CQE. A time of 0 disables the time limit.
+comes first. Counted from the cycle in which a write response is taken at
+the pins, ``msix_valid`` rises 5 cycles after the response of the CQE that
+fills the count, or between ``(time - 1) x 256 + 6`` and ``time x 256 + 5``
+cycles after the response of the group's first CQE when the time limit runs
+out. A CQE that lowers the group's time to one that has already run out
+counts like the CQE that fills the count. A time of 0 disables the time
+limit. A request also waits until ``msix_ready`` has taken the requests
+before it, and then rises 2 cycles after the last of them was taken. A write
+response that is taken at the pins and then waits inside the block behind
+another response is later by that wait.
 
 When CQs with different settings share a vector, the group uses the smallest
 count and the shortest nonzero time among the CQs of the CQEs in it. For
@@ -764,7 +774,7 @@ Same chunk of a namespace
 Chunks of one namespace are ordered by the order in which the block created
 their tasks, which is the order of dispatch, and within a command the order of
 its chunks. Commands from different SQs reach dispatch in the order in which
-their fetches completed.
+their SQEs arrive from the host.
 
 - Writes, Write Zeroes and deallocates of one chunk take effect in task order.
   The last of them is the chunk's final content.
@@ -822,18 +832,20 @@ Queues and resources
 - A namespace whose floor of slots, tags or buffers is unused never waits
   behind another namespace for them.
 - Host data moves of one namespace keep the order of their DMA requests, and
-  the order between namespaces is free. DMA requests are resolved in arrival
-  order, and a request waits there only while PRP list entries of its own or
-  of earlier requests are read. The resolved PRP tasks of each direction (host
-  writes of a Read's data or of zeros, and host reads of a Write's data) are
-  then started one at a time in round robin over the namespaces that have
-  tasks of that direction waiting. A write task starts with its first W beat
-  and a read task with its first read address. Once a task is resolved and
-  the earlier tasks of its namespace in the same direction have started, it
-  waits for at most one task of every other namespace with tasks of that
-  direction waiting, plus at most three tasks already on their way. With SGL
-  built, the write bursts of PRP and SGL tasks alternate whenever both are
-  waiting, so a burst waits for at most one burst of the other kind.
+  the order between namespaces is free. The order in which the tasks of one
+  namespace make their DMA requests is free. DMA requests are resolved in
+  arrival order, and a request waits there only while PRP list entries of its
+  own or of earlier requests are read. The resolved PRP tasks of each
+  direction (host writes of a Read's data or of zeros, and host reads of a
+  Write's data) are then started one at a time in round robin over the
+  namespaces that have tasks of that direction waiting. A write task starts
+  with its first W beat and a read task with its first read address. Once a
+  task is resolved and the earlier tasks of its namespace in the same
+  direction have started, it waits for at most one task of every other
+  namespace with tasks of that direction waiting, plus at most three tasks
+  already on their way. With SGL built, the write bursts of PRP and SGL tasks
+  alternate whenever both are waiting, so a burst waits for at most one burst
+  of the other kind.
 - A command of a namespace whose slot floor and shared cap are both 0, or of
   an unknown namespace, takes a slot of the shared pool outside every
   namespace cap and completes at once with its error status. In the first
@@ -860,8 +872,9 @@ Errors
        While CSTS.CFS is set no SQ is fetched. Commands already fetched run
        to completion.
    * - Host AXI error on a CQE write
-     - The CQE is lost and no MSI-X request is made for it. The command's
-       slot is freed. Controller Fatal Status and a firmware event.
+     - The CQE is lost and no MSI-X request is made for it. The CQ's tail
+       still moves past the lost entry. The command's slot is freed.
+       Controller Fatal Status and a firmware event.
    * - Host AXI error on data or a PRP list
      - Data Transfer Error for the command.
    * - DRAM error response to a metadata read or write that a task needs

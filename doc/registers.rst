@@ -280,9 +280,12 @@ Address                      Table          index    word      Condition
 The word layouts are those of the table write interface. A queue entry takes
 effect when its word 3 is written. Firmware writes words 0, 1 and 2 of an
 entry and then word 3, and must finish one entry before it starts the next,
-because the units stage words 0 to 2 in one register set. Stopping one SQ
-uses the stopped bit of its word 3, and stopping all fetch uses
-GLB_CTRL.stop_fetch.
+because the units stage only one set of words 0 to 2. Each unit keeps the
+index of the entry its staged words 0 to 2 were written for, and a write of
+word 3 applies them only to that entry. Word 3 of any other entry keeps that
+entry's own words, and a new base takes effect only when both of its words
+were staged for the entry. Stopping one SQ uses the stopped bit of its word 3,
+and stopping all fetch uses GLB_CTRL.stop_fetch.
 
 Statistics
 ----------
@@ -313,10 +316,15 @@ i   Counter            Counts
 9   chunk_duplicate    written chunks that referenced a stored block
 10  chunk_unique       written chunks stored as a new block
 11  cmd_error          I/O completions with a status other than success
-12  cmd_done           I/O completions
+12  cmd_done           I/O completions, including those whose CQE write got an error
+                       response
 13  held_cycles        the cycles for which released chunks were held, summed
 14  ct_early           held results released early, all domains together
 ==  =================  ==========================================================
+
+Counters 8 to 10 count the chunks of Write commands. The chunks of Write
+Zeroes, whole or partial, count in none of them, while block_freed counts the
+blocks they free.
 
 The header and the register package name these indices too, from
 ``CBG_STAT_CHUNK_HELD`` (``StatChunkHeld``) to ``CBG_STAT_CT_EARLY``
@@ -418,7 +426,9 @@ Offset  Register        Access  Fields and side effects
 0x148   DMA_PRP2_LO/HI  RW      PRP2 (0x148, 0x14C)
 0x150   DMA_CTRL        RW      length in bytes (12:0, up to 4096), to_host (16)
 0x154   DMA_START       WO      any write sends the admin DMA request
-0x158   DMA_STATUS      RO      busy (0), done (1), status of the last request (26:16)
+0x158   DMA_STATUS      RO      busy (0), done (1), status {SCT, SC} of the last request
+                                (26:16), 0 after a clean move and 0/04h (Data Transfer
+                                Error) after an error response from the host
 0x180   SQE_DW0-15      RO      dwords 0 to 15 of the oldest admin SQE (0x180 to 0x1BC)
 0x1C0   LINE_DW0-15     RW      staging line, dword i holds bytes 4i to 4i+3 (0x1C0 to 0x1FC)
 ======  ==============  ======  ===============================================================

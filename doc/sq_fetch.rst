@@ -87,10 +87,11 @@ Arbitration
 A queue is eligible when it is enabled and not stopped, ``glb_cfg.enable`` is
 set and ``glb_cfg.stop_fetch`` is clear, its fetch pointer differs from its
 tail, it has no burst in flight, and it is parked neither on a slot nor on a
-full CQ (see below). For queue 0 the admin FIFO must also have room. The
-eligibility vector is registered, so the arbiter starts from flops. The queue
-granted in the previous cycle is masked out of that vector because its busy
-bit is not in it yet.
+full CQ (see below). For queue 0 the admin FIFO must also have room. A
+burst is in flight from its grant until its last SQE has taken a command slot
+or been dropped. The eligibility vector is registered, so the arbiter starts
+from flops. The queue granted in the previous cycle is masked out of that
+vector because its busy bit is not in it yet.
 
 Queue 0 wins whenever it is eligible. In round-robin mode every I/O queue is
 in one round-robin arbiter. In weighted mode there is one arbiter per class.

@@ -180,20 +180,21 @@ target that produced it. Requirements' targets are shown as given there.
 | Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | 23.24 bytes per cycle (simulator), 23.30 (Verilator) | `make test`, top `perf_unique_writes` |
 | Unique 4 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.28 and 23.24 (simulator), 23.27 and 23.28 (Verilator), with SGL1 a Data Block and a Last Segment of two Data Blocks | `make test`, top `perf_unique_writes_sgl` |
 | Unique 32 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.27 and 23.24 (simulator), 23.27 and 23.25 (Verilator), with SGL1 a Last Segment of eight Data Blocks and a chain of four segments of two | `make test`, top `perf_unique_writes_sgl_32k` |
-| 99th-percentile 4 KiB read latency at depth 4 through SGL, against PRP | | 663 against 634 cycles (simulator), 649 against 638 (Verilator) | 629 against 645 cycles (simulator), 625 against 627 (Verilator) |
+| 99th-percentile 4 KiB read latency at depth 4 through SGL, against PRP | | 629 against 645 cycles (simulator), 625 against 627 (Verilator) | `make test`, top `perf_unique_writes_sgl` |
 | 99th-percentile 4 KiB read latency at depth 4 while another namespace reads and writes through lists of one 64-byte Data Block per segment | grows at most 25% | 670 to 694 cycles, +3.6% (simulator); 655 to 745 cycles, +13.7% (Verilator), each p99 the 297th of 300 reads, with the list namespace at 31 or 32 commands in flight throughout (7 and 8 of them completed in the window) | `make test`, top `sgl_isolation` |
 | SGL writes into chunk buffers, 48 writes of 32 KiB | | 63.1 bytes per cycle with SGL1 a Data Block, 61.6 (simulator) and 61.8 (Verilator) with a Last Segment of two Data Blocks | `make test`, `prp_dma_sgl` `sgl_throughput` |
 | Splitting of 64 SGL writes of 32 KiB on one namespace, SGL1 a Last Segment of two Data Blocks, list reads at 40 cycles | at least 0.2 tasks per cycle (one command per list round trip gives at most 0.11) | 0.235 and 0.228 tasks per cycle (Verilator), 0.237 and 0.232 (simulator), seeds 1 and 2 | `make test`, `prp_dma_sgl` `sgl_prefetch` |
 | Another namespace's task beside 30 queued DmaToHost, DmaZeroHost or DmaToBuffer tasks of one namespace | one task of each other namespace and three on their way | started after 0, 0 and 1 of the 30 (both simulators), the DmaToHost 40 cycles after it was queued | `make test`, `prp_dma` `ns_writes`, `ns_zero`, `ns_reads` |
 | Four saturating namespaces weighted 8:4:2:1, share over 100,000 cycles | each within 5% of its share | worst 0.2% off in one and in four domains (simulator); 1.0% in one domain and 1.1% in four (Verilator) | `make test`, top `perf_fairness`, `perf_fairness_domains` |
-| 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | 628 to 665 cycles, +5.9% (simulator); 639 to 668 cycles, +4.5% (Verilator) | `make test`, top `perf_read_isolation` |
-| Constant-time mode, duplicate against unique mean latency | under 2% apart | 5,702.7 and 5,672.4 cycles, 0.54% apart (simulator); 5,677.6 and 5,659.8, 0.32% (Verilator) | `make test`, top `perf_constant_time` |
-| Constant-time mode in verify mode, where duplicates are the slower class and unique chunks are held | under 2% apart | 7,229.2 and 7,251.9 cycles, 0.31% apart (simulator); 7,240.9 and 7,275.8 cycles, 0.48% apart (Verilator) | `make test`, top `perf_constant_time_verify` |
-| Constant-time mode, commands of 2 to 8 chunks | under 2% apart | 5,469.1 and 5,502.6 cycles, 0.61% apart (simulator); 5,471.3 and 5,511.7 cycles, 0.73% apart (Verilator) | `make test`, top `perf_constant_time_multi` |
-| Constant-time mode, a guessed write of content another tenant holds against one it does not | under 2% apart | 5,232.6 and 5,299.0 cycles, 1.25% apart (simulator); 5,246.5 and 5,277.9, 0.59% (Verilator) | `make test`, top `ct_waited_guess` |
-| Another domain's completion latency while a constant-time domain with far-apart means floods unique writes | mean and 99th percentile at most 5% above the run with the mode off | over 800 commands of the other domain per run: mean 4,284 against 4,297 cycles, 99th percentile 8,528 against 8,461 (+0.8%) in both simulators; 2,568 early releases counted in each | `make test`, top `ct_isolation` |
+| 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | With a host that answers each read burst 20 to 120 cycles after taking its address (drawn per burst) and sends each beat from a random one of the due bursts, so that reads of different IDs return out of order: 628 to 665 cycles, +5.9% (simulator); 639 to 668 cycles, +4.5% (Verilator) | `make test`, top `perf_read_isolation` |
+| Constant-time mode, mean latency from submission to CQE of duplicate against unique 4 KiB writes, which take turns at 16 commands in flight (320 measured after 96) while another domain writes unique chunks at depth 16, flash latency 50 to 400 cycles | under 2% apart | 5,702.7 and 5,672.4 cycles, 0.54% apart (simulator); 5,677.6 and 5,659.8, 0.32% (Verilator) | `make test`, top `perf_constant_time` |
+| Constant-time mode in verify mode, where duplicates are the slower class and unique chunks are held, mean latency from submission to CQE of duplicate against unique 4 KiB writes, which take turns at 16 commands in flight (320 measured after 256) while another domain reads from flash at depth 40, flash latency 50 to 400 cycles | under 2% apart | 7,229.2 and 7,251.9 cycles, 0.31% apart (simulator); 7,240.9 and 7,275.8 cycles, 0.48% apart (Verilator) | `make test`, top `perf_constant_time_verify` |
+| Constant-time mode, mean latency from submission to CQE of duplicate against unique writes of 2 to 8 chunks, in pairs of equal size at 3 commands in flight with no other traffic (80 pairs measured after 12), flash latency 50 to 400 cycles | under 2% apart | 5,469.1 and 5,502.6 cycles, 0.61% apart (simulator); 5,471.3 and 5,511.7 cycles, 0.73% apart (Verilator) | `make test`, top `perf_constant_time_multi` |
+| Constant-time mode, mean latency from submission to CQE of a guessed write of content that another tenant of the domain holds against one that it does not (half of those held by another domain, half new), on four queues at up to 8 commands in flight, where each guess follows one new content written to two LBAs at once, so that one of the two waits for the other (40 rounds per queue measured after 8), flash latency 50 to 400 cycles | under 2% apart | 5,232.6 and 5,299.0 cycles, 1.25% apart (simulator); 5,246.5 and 5,277.9, 0.59% (Verilator) | `make test`, top `ct_waited_guess` |
+| Another domain's latency from submission to CQE, 800 single-chunk reads and unique writes in turn at depth 8, started 16,000 cycles after a constant-time domain with far-apart means (unique seed 256 and duplicate seed 120,000 cycles, share 24) began to flood unique 8-chunk writes at depth 64, flash latency 1 cycle | mean and 99th percentile at most 5% above the run with the mode off | mean 4,284 against 4,297 cycles, 99th percentile 8,528 against 8,461 (+0.8%) in both simulators; 2,568 early releases counted in each | `make test`, top `ct_isolation` |
 | SHA farm, 24 engines busy | | 4,225 cycles per chunk per engine, 23.27 bytes per cycle | `make test`, `sha_farm` `back_to_back` |
-| Host read stream into chunk buffers | | 63.1 bytes per cycle | 63.1 bytes per cycle into the buffers, and 63.0 bytes per cycle of host writes |
+| Host read stream into chunk buffers, 48 Writes of 32 KiB | | 63.1 bytes per cycle | `make test`, `prp_dma` `throughput` |
+| Host write stream from chunk buffers, 48 Reads of 32 KiB | | 63.0 bytes per cycle | `make test`, `prp_dma` `throughput` |
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
 | LZ4 unit, 24 engines busy on incompressible chunks | 23 bytes per cycle (the plan's budget) | 57.5 bytes per cycle, all answered raw; compressed sizes equal to `LZ4_compress_default`'s on repeated and periodic chunks and about 6% larger on text-like ones (ratio 1.82 against 1.93), every result decoded by `LZ4_decompress_safe` | `make test`, `lz4` `throughput`, `kinds` |
 | Line and branch coverage of the RTL | 90% | 99.5% of lines (7,057 of 7,092), 98.7% of branches (2,691 of 2,726), the LZ4 unit at 96.6% and 93.4%, all 8 test-plan cover points hit, from the 526 passing Verilator runs of the two-core `.ci/run` of 3e47677 (the target failed there only because `wrr_urgent` failed, now a known failure) | `make coverage` |
@@ -201,7 +202,7 @@ target that produced it. Requirements' targets are shown as given there.
 | Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst`; after the later SGL work, `prp_dma` and `qos` (3e47677) and `sha_farm` and the LZ4 unit on its own (94c3bac) were laid out again and pass every check (least setup slack +105 ps in `prp_dma`, least hold slack +12 ps at BC in `qos`, `sha_farm` and `lz4`), and the other eight units were not rerun | `make pnr` |
 | Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset, and on 1,193,901 cells of 3e47677 with the testbench of 1e03be5, which expects the layout configuration's build register | `make pnr` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the models were not run again for this release, whose changes lie outside the protocol; the extent store's message model, run ahead of its RTL, passes its eleven runs (the largest 2.3 million states in 100 s) and each of its four runs with a rule removed finds its counterexample | `make model` |
-| Formal proofs | | 8 of 8 pass in 61 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | 8 of 8 pass in 50 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) |
+| Formal proofs | | 8 of 8 pass in 50 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
 | Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two), and a share for later RTL | 42 rows (29 of the release's draws, since M15's line left the write engine, 5 over the SGL blocks, since M43's line left the walker, 4 over the namespace queues, the range-list move and the walker's list reads, M52 among them in place of M43, and 4 over the LZ4 unit): 40 killed and 2 waived, M11 with its equivalence proof and M38 with a proof that no longer passes (see the known issues); the whole table ran on bf14200 (39 killed, M43 line-gone, 2 waived) and M52 alone on 25abd37 (killed) | `make mutants` |
 | CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 98.5 minutes pinned to two cores with taskset on a clean clone of 3e47677, nothing else on those cores (lint 26 s, test 5,682 s, elab 3 s, coverage 8 s, formal 50 s, mutants 145 s), against 70 minutes before SGL; `make test` and `make coverage` failed there only on `wrr_urgent`, and `make mutants` on M47 (which named a test that never queues a prefetch, since changed) and M43 (line gone, since retired); the CI run that landed the release revision took 1,505 s on eight cores, and one of 2dae88f with SGL 40 minutes on eight cores beside a layout call | `.ci/run` |
 
@@ -372,7 +373,8 @@ Design limits:
   MSI-X request of its vector is taken counts as covered by that request.
   This matches the specification's two cycles at the pins only with the host
   mux's register on the B channel, which `cbg_top` always builds.
-- Weighted round robin skips an SQ that has a fetch in flight, so the weights
+- Weighted round robin skips an SQ that has a burst in flight, from its grant
+  until its last SQE has taken a command slot or been dropped, so the weights
   shape the shares only while more SQs are backlogged than the 16 fetch tags
   can serve.
 - Chained PRP lists are walked one read per list page, and the host write
