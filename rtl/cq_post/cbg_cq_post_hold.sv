@@ -579,14 +579,17 @@ module cbg_cq_post_hold
         list_valid[4*domain+3]))
     else $error("held count out of step with the lists");
     logic [TagW:0] share;
+    logic [TagW:0] share_last;
 
-    // A share lowered below the count holds the count, and it never rises past it
+    // A share lowered below the count holds the count, and it never rises
+    // past it. We keep the last share ourselves, because Verilator gave $past
+    // of a signal inside the generate loop the first domain's value.
     assign share = dom_cfg[domain].ct_share;
 
+    always_ff @(posedge clk) share_last <= share;
+
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(held_count[domain]) <= 32'(share) |=> 32'(held_count[domain]) <= 32'($past(
-        share
-    )))
+        32'(held_count[domain]) <= 32'(share) |=> 32'(held_count[domain]) <= 32'(share_last))
     else $error("held count past its share");
   end
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -181,19 +181,26 @@ module cbg_qos_buckets
   for (genvar ns = 0; ns < Cfg.NumNs; ns++) begin : g_check
     level_t byte_now;
     level_t byte_cap;
+    level_t byte_now_last;
+    level_t byte_cap_last;
+    level_t byte_cap_before;
 
     assign byte_now = byte_tokens[ns];
     assign byte_cap = widen(byte_burst[ns]);
 
+    // We keep the last two cycles ourselves, because Verilator gave $past of
+    // a signal inside the generate loop the first namespace's value.
+    always_ff @(posedge clk) begin
+      byte_now_last   <= byte_now;
+      byte_cap_last   <= byte_cap;
+      byte_cap_before <= byte_cap_last;
+    end
+
     // A refill computed before a burst write can land once, and the reload
     // that the write starts replaces it a cycle later.
-    assert property (@(posedge clk) disable iff (!rst_n) byte_now > byte_cap && $past(
-        byte_cap
-    ) == byte_cap && $past(
-        byte_cap, 2
-    ) == byte_cap |-> byte_now <= $past(
-        byte_now
-    ) || byte_rate[ns] == '0)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        byte_now > byte_cap && byte_cap_last == byte_cap && byte_cap_before == byte_cap |->
+        byte_now <= byte_now_last || byte_rate[ns] == '0)
     else $error("byte bucket grew past its burst");
     assert property (@(posedge clk) disable iff (!rst_n) byte_now >= Floor)
     else $error("byte bucket under its floor");

@@ -1049,6 +1049,95 @@ module tb_qos;
     if (!ns_eligible[1]) fail("unlimited namespace not eligible");
   endtask
 
+  // A bucket below zero gets a lower rate and burst, written back to back,
+  // while the other namespaces sit at the new burst
+  task automatic run_burst_lowered();
+    localparam int Rate = 8192;
+    localparam int Burst = 24576;
+    localparam int FastRate = 36864;
+    localparam int FastBurst = 65536;
+    localparam int SlowRate = 4096;
+    localparam int Charges = 24;
+    localparam int ChargeBytes = 4096;
+    int base;
+    int charged;
+    longint level;
+    longint gained;
+    logic [31:0] data;
+
+    for (int ns = 0; ns < 4; ns++) begin
+      base = CsrNs + NsStride * ns;
+      mgmt_write(16'(base + NsByteRate), Rate);
+      mgmt_write(16'(base + NsByteBurst), Burst);
+    end
+    base = CsrNs + NsStride * 1;
+    mgmt_write(16'(base + NsByteRate), FastRate);
+    mgmt_write(16'(base + NsByteBurst), FastBurst);
+
+    // Charge namespace 1 below zero. A refill that lands among the charges
+    // can leave it above, so we charge more until it is below.
+    charged = 0;
+    level   = 0;
+    while (charged < Charges || level >= 0) begin
+      if (charged >= 4 * Charges) begin
+        fail($sformatf("namespace 1 still at %0d bytes after %0d charges", level, charged));
+        break;
+      end
+      repeat ((charged < Charges) ? Charges : 4) begin
+        @(posedge clk);
+        #1;
+        dispatch_valid = 1'b1;
+        dispatch.ns = ns_t'(1);
+        dispatch.bytes = 32'(ChargeBytes);
+        charged++;
+      end
+      @(posedge clk);
+      #1;
+      dispatch_valid = 1'b0;
+      mgmt_read(16'(base + NsByteTokens), data);
+      level = signed_level(data);
+    end
+    $display("burst_lowered: namespace 1 at %0d bytes after %0d charges of %0d bytes", level,
+             charged, ChargeBytes);
+
+    mgmt_write(16'(base + NsByteRate), SlowRate);
+    mgmt_write(16'(base + NsByteBurst), Burst);
+
+    // The writes reloaded the bucket to its new burst, and refills keep it there
+    for (int period = 0; period < 3; period++) begin
+      repeat (256) @(posedge clk);
+      for (int ns = 0; ns < 4; ns++) begin
+        mgmt_read(16'(CsrNs + NsStride * ns + NsByteTokens), data);
+        if (signed_level(data) != Burst) begin
+          fail($sformatf(
+               "namespace %0d at %0d bytes, not its burst of %0d", ns, signed_level(data), Burst));
+        end
+        if (!ns_eligible[ns]) fail($sformatf("namespace %0d not eligible at its burst", ns));
+      end
+    end
+
+    // Charges and refills at the new rate
+    repeat (8) begin
+      @(posedge clk);
+      #1;
+      dispatch_valid = 1'b1;
+      dispatch.ns = ns_t'(1);
+      dispatch.bytes = 32'(ChargeBytes);
+    end
+    @(posedge clk);
+    #1;
+    dispatch_valid = 1'b0;
+    mgmt_read(16'(base + NsByteTokens), data);
+    level = signed_level(data);
+    if (level != Burst - 8 * ChargeBytes && level != Burst - 8 * ChargeBytes + SlowRate)
+      fail($sformatf("namespace 1 at %0d bytes after 8 charges from its burst", level));
+    repeat (3 * 256) @(posedge clk);
+    mgmt_read(16'(base + NsByteTokens), data);
+    gained = signed_level(data) - level;
+    if (gained < 3 * SlowRate || gained > 4 * SlowRate)
+      fail($sformatf("namespace 1 gained %0d bytes in three refill periods", gained));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Mailbox
   // ---------------------------------------------------------------------------
@@ -1318,6 +1407,7 @@ module tb_qos;
       "regs": run_regs();
       "doorbell_rate": run_doorbell_rate();
       "buckets": run_buckets();
+      "burst_lowered": run_burst_lowered();
       "mailbox": run_mailbox();
       "reset": run_reset();
       default: $fatal(1, "unknown test %s", test_name);
