@@ -27,7 +27,9 @@ clk, rst_n           in         clock, asynchronous active-low reset
 req_valid/ready/req  in         ``lz4_req_t``: tag, buf_id, ns, domain,
                                 fixed_time
 rsp_valid/ready/rsp  out        ``lz4_rsp_t``: tag, raw, length (exact when
-                                raw is 0, else 0)
+                                raw is 0, else 0). rsp_ready may be held
+                                low. Answers then wait, and a fixed-time
+                                answer is late by its wait.
 cb_rd_valid/ready    out        chunk-buffer line reads (``cb_rd_req_t``)
 cb_rd_rsp_valid      in         read data, in request order
 cb_wr_valid/ready    out        whole-line writes (``cb_wr_req_t``)
@@ -198,8 +200,7 @@ counter, so every due time is distinct across engines and lies less than
 The answer time is exact when the response port is ready in the cycle before
 the due time. It is not covered when several fixed-time engines write back at
 once and one of them waits for the others' lines beyond its 8 cycles per
-line. An assertion fires when an answer reaches its hold slot less than two
-cycles before it is due.
+line.
 
 RAMs and sizes
 --------------
@@ -288,6 +289,9 @@ step            fewer than 1,024 lookups in the random head, and the repeat
 fixed_time      fixed-time answers exactly 4,875 cycles after the last line,
                 alone and overlapping with plain requests, for fast and slow
                 chunks; the same request-to-answer time in an idle farm
+fixed_wait      24 fixed-time text chunks at once, every line taken after six
+                cycles at the write port: each answer comes once, decodes to
+                its chunk and is never early, and some come late
 drr_ns,         four saturated namespaces share the engines within 5% of their
 drr_domain,     weights, over namespaces, domains and both
 drr_mixed

@@ -429,10 +429,46 @@ module cbg_lz4
   end
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hold_exact))
   else $error("two fixed-time answers due in one cycle");
+
+  // An answer reaches its hold slot in time while every write-back line of
+  // its task takes at most WriteWait cycles at the write port, its grant
+  // included. We count a line's wait at its engine and in the write
+  // register, and stop checking a task once one of its lines waited longer.
+  localparam int unsigned LineWaitW = $clog2(WriteWait + 1);
+
+  logic [LineWaitW-1:0] port_wait_q;
+  logic                 port_over;
+
+  assign port_over = cb_wr_valid_q && !cb_wr_ready && 32'(port_wait_q) >= WriteWait - 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_wait_q <= '0;
+    else if (!cb_wr_valid_q || cb_wr_ready) port_wait_q <= '0;
+    else if (!port_over) port_wait_q <= port_wait_q + 1'b1;
+  end
+
   for (genvar i = 0; i < int'(NumEngines); i++) begin : g_hold_check
-    time_t enter_left;
+    logic  [LineWaitW-1:0] line_wait_q;
+    logic                  line_over;
+    logic                  wait_over_q;
+    time_t                 enter_left;
+
+    assign line_over = engine_wr_req[i] && !engine_wr_grant[i] && 32'(line_wait_q) >= WriteWait - 1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        line_wait_q <= '0;
+        wait_over_q <= 1'b0;
+      end else begin
+        if (!engine_wr_req[i] || engine_wr_grant[i]) line_wait_q <= '0;
+        else if (!line_over) line_wait_q <= line_wait_q + 1'b1;
+        if (engine_load[i]) wait_over_q <= 1'b0;
+        else if (line_over || (port_over && 32'(write_engine_q) == i)) wait_over_q <= 1'b1;
+      end
+    end
+
     assign enter_left = engine_result_due[i] - now_q;
-    assert property (@(posedge clk) disable iff (!rst_n) hold_enter[i] |->
+    assert property (@(posedge clk) disable iff (!rst_n) hold_enter[i] && !wait_over_q |->
         !enter_left[TimeW-1] && enter_left >= time_t'(2))
     else $error("fixed-time answer reached its hold slot too late");
   end

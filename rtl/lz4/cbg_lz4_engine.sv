@@ -268,11 +268,35 @@ module cbg_lz4_engine
       result_length != '0 && result_length <= cbg_pkg::lz4_len_t'(MaxBytes))
   else $error("compressed length out of range");
 
-  // Fixed-time work ends before its answer is due
-  time_t deadline_left;
+  // Fixed-time work ends before its answer is due. The answer time holds
+  // only while every write-back line takes at most WriteWait cycles at the
+  // write port, its grant included, so a task stops being checked once one
+  // of its lines has waited longer.
+  localparam int unsigned LineWaitW = $clog2(WriteWait + 1);
+
+  logic  [LineWaitW-1:0] line_wait_q;
+  logic                  line_over;
+  logic                  wait_over_q;
+  time_t                 deadline_left;
+
+  assign line_over = wr_req && !wr_grant && 32'(line_wait_q) >= WriteWait - 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_wait_q <= '0;
+      wait_over_q <= 1'b0;
+    end else begin
+      if (!wr_req || wr_grant) line_wait_q <= '0;
+      else if (!line_over) line_wait_q <= line_wait_q + 1'b1;
+      if (job_load) wait_over_q <= 1'b0;
+      else if (line_over) wait_over_q <= 1'b1;
+    end
+  end
+
   assign deadline_left = deadline_q - now;
   assert property (@(posedge clk) disable iff (!rst_n) busy && fixed_q && state_q != EngLoad
-      && state_q != EngResult |-> !deadline_left[TimeW-1] && deadline_left > time_t'(2))
+      && state_q != EngResult && !wait_over_q |->
+      !deadline_left[TimeW-1] && deadline_left > time_t'(2))
   else $error("engine still busy at its fixed answer time");
 `endif
 

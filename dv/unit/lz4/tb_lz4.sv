@@ -13,6 +13,9 @@ module tb_lz4;
   localparam int unsigned MaxBytes = Lz4MaxBytes;
   // The documented answer time of fixed-time requests, from the last loaded line
   localparam int unsigned FixedCycles = 4875;
+  // Cycles a write-back line may take at the write port, its grant included,
+  // for that answer time to hold
+  localparam int unsigned WriteWait = 8;
   localparam int unsigned FairNs = 4;
   localparam int unsigned NumKinds = 9;
   localparam int unsigned Vocabulary = 80;
@@ -99,6 +102,10 @@ module tb_lz4;
   int unsigned                      rsp_ready_pct = 100;
   int unsigned                      cb_ready_pct = 100;
   int unsigned                      wr_ready_pct = 100;
+  // Cycles every line waits at the write port before it is taken, 0 for
+  // random acceptance at wr_ready_pct
+  int unsigned                      wr_wait = 0;
+  int unsigned                      wr_waited = 0;
   int unsigned                      lat_min = 3;
   int unsigned                      lat_max = 12;
   longint unsigned                  max_cycles = 400_000;
@@ -119,6 +126,7 @@ module tb_lz4;
   int unsigned                      tag_head_issues        [   NumTags];
   bit                               tag_cut                [   NumTags];
   int unsigned                      tag_cut_anchor         [   NumTags];
+  bit                               tag_wait_over          [   NumTags];
   seq_t                             tag_seqs               [   NumTags] [            $];
   bit              [          63:0] tag_written            [   NumTags];
   longint unsigned                  tag_answer             [   NumTags];
@@ -147,6 +155,7 @@ module tb_lz4;
   int unsigned                      kind_cut               [  NumKinds];
   longint unsigned                  fixed_latency          [         $];
   longint unsigned                  fixed_after_load       [         $];
+  bit                               fixed_wait_over        [         $];
   longint unsigned                  plain_latency          [         $];
 
   // Chunk-buffer model, where buffer n belongs to tag n
@@ -165,6 +174,8 @@ module tb_lz4;
   int unsigned                      probe_head_issues      [NumEngines];
   bit                               probe_cut              [NumEngines];
   int unsigned                      probe_cut_anchor       [NumEngines];
+  int unsigned                      probe_line_wait        [NumEngines];
+  bit                               probe_wait_over        [NumEngines];
   int unsigned                      head_limit = 0;
   logic            [NumEngines-1:0] active_vector;
   bit                               all_active_seen = 1'b0;
@@ -180,6 +191,13 @@ module tb_lz4;
           probe_issues[i] = 0;
           probe_head_issues[i] = 0;
           probe_cut[i] = 1'b0;
+          probe_wait_over[i] = 1'b0;
+        end
+        if (u_dut.engine_wr_req[i] && !u_dut.engine_wr_grant[i]) begin
+          probe_line_wait[i]++;
+          if (probe_line_wait[i] >= WriteWait) probe_wait_over[i] = 1'b1;
+        end else begin
+          probe_line_wait[i] = 0;
         end
         if (u_dut.g_engine[i].u_engine.cut && u_dut.g_engine[i].u_engine.u_match.busy
             && !probe_cut[i]) begin
@@ -205,6 +223,7 @@ module tb_lz4;
           tag_head_issues[tag] = probe_head_issues[i];
           tag_cut[tag] = probe_cut[i];
           tag_cut_anchor[tag] = probe_cut_anchor[i];
+          tag_wait_over[tag] = probe_wait_over[i];
         end
       end
     end
@@ -557,6 +576,7 @@ module tb_lz4;
           if (tag_fixed[rsp.tag]) begin
             fixed_latency.push_back(tag_answer[rsp.tag] - tag_accept[rsp.tag]);
             fixed_after_load.push_back(tag_answer[rsp.tag] - tag_load_done[rsp.tag]);
+            fixed_wait_over.push_back(tag_wait_over[rsp.tag]);
           end else begin
             plain_latency.push_back(tag_answer[rsp.tag] - tag_accept[rsp.tag]);
           end
@@ -581,6 +601,7 @@ module tb_lz4;
       cb_rd_rsp       <= '0;
       cb_queue.delete();
       cb_last_due = 0;
+      wr_waited   = 0;
     end else begin
       if (cb_rd_valid && cb_rd_ready) begin
         cb_pending_t     entry;
@@ -606,7 +627,13 @@ module tb_lz4;
         tag_written[cb_wr.buf_id][cb_wr.line] = 1'b1;
       end
       cb_rd_ready <= $urandom_range(99) < cb_ready_pct;
-      cb_wr_ready <= $urandom_range(99) < wr_ready_pct;
+      if (wr_wait != 0) begin
+        if (cb_wr_valid && cb_wr_ready) wr_waited = 0;
+        else if (cb_wr_valid) wr_waited++;
+        cb_wr_ready <= cb_wr_valid && !cb_wr_ready && (wr_waited >= wr_wait);
+      end else begin
+        cb_wr_ready <= $urandom_range(99) < wr_ready_pct;
+      end
       if ((cb_queue.size() != 0) && (cb_queue[0].due <= cycle)) begin
         cb_rd_rsp_valid <= 1'b1;
         cb_rd_rsp.data  <= cb_queue.pop_front().data;
@@ -792,6 +819,47 @@ module tb_lz4;
     report_kinds();
   endtask
 
+  // Fixed-time chunks that write back all at once, with every line waiting
+  // six cycles at the write port. The engines' lines then wait for each
+  // other, and an answer whose task had a line wait past the budget may come
+  // late. Every answer must come exactly once, decode to its chunk and never
+  // come early, and one of a task whose lines all kept the budget on time.
+  task automatic test_fixed_wait();
+    int unsigned     late;
+    int unsigned     over;
+    longint unsigned latest;
+    wr_wait     = 6;
+    req_gap_pct = 0;
+    wait (u_dut.engine_want == '1);
+    for (int c = 0; c < int'(NumEngines); c++) submit($urandom_range(NumNs - 1), KindText, 1'b1);
+    drain();
+    report_kinds();
+    if (answered != NumEngines || checked != NumEngines) begin
+      $error("%0d answers and %0d decoded blocks for %0d fixed-time text chunks", answered,
+             checked, NumEngines);
+    end
+    late   = 0;
+    over   = 0;
+    latest = 0;
+    foreach (fixed_after_load[i]) begin
+      if (fixed_after_load[i] < longint'(FixedCycles)) begin
+        $error("fixed-time answer %0d cycles after the last line, before its time of %0d",
+               fixed_after_load[i], FixedCycles);
+      end
+      if (!fixed_wait_over[i] && fixed_after_load[i] != longint'(FixedCycles)) begin
+        $error("fixed-time answer %0d cycles after the last line, not %0d, with every line in time",
+               fixed_after_load[i], FixedCycles);
+      end
+      if (fixed_after_load[i] > longint'(FixedCycles)) late++;
+      if (fixed_wait_over[i]) over++;
+      if (fixed_after_load[i] > latest) latest = fixed_after_load[i];
+    end
+    $display(
+        "fixed_wait: %0d of %0d tasks had a line wait past %0d cycles, %0d answers late, the latest %0d cycles after the last line",
+        over, fixed_after_load.size(), WriteWait, late, latest);
+    if (late == 0) $error("no answer came late, so the write-back never crowded");
+  endtask
+
   `include "cbg_drr_share.svh"
 
   // Saturated namespaces share the engines by their weights
@@ -945,6 +1013,7 @@ module tb_lz4;
       "kinds":        test_kinds();
       "step":         test_step();
       "fixed_time":   test_fixed_time();
+      "fixed_wait":   test_fixed_wait();
       "drr_ns": begin
         fair_ns_weight  = '{8, 4, 2, 1};
         fair_domain     = '{0, 0, 0, 0};
