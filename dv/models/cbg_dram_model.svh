@@ -24,6 +24,12 @@ class cbg_dram_model;
   bit reorder = 1;
   longint unsigned error_addr[$];
 
+  // Cycles AWREADY stays low once an address is offered (+dram_aw_hold=N).
+  // W beats are still taken meanwhile.
+  int unsigned aw_delay;
+  bit aw_offer_open;
+  longint unsigned aw_offered;
+
   // Random error responses on line reads and writes, SLVERR or DECERR
   int unsigned read_error_percent = 0;
   int unsigned write_error_percent = 0;
@@ -55,6 +61,9 @@ class cbg_dram_model;
   int unsigned line_writes;
   int unsigned reordered;
 
+  // Write addresses taken after every W beat of their burst
+  int unsigned aw_after_all_data;
+
   // Master obligations, and the ready mode from +dram_ready_mode
   cbg_axi_write_order write_order;
   cbg_hold_check aw_hold;
@@ -68,6 +77,7 @@ class cbg_dram_model;
     aw_hold = new("dram AW");
     w_hold = new("dram W");
     ar_hold = new("dram AR");
+    void'($value$plusargs("dram_aw_hold=%d", aw_delay));
   endfunction
 
   function void reset();
@@ -81,6 +91,7 @@ class cbg_dram_model;
     read_hold = 0;
     resp_hold = 0;
     resp_current = null;
+    aw_offer_open = 0;
     acked_value.delete();
     pending_writes.delete();
     write_order.clear();
@@ -261,6 +272,13 @@ class cbg_dram_model;
   function void apply_ready_rules();
     if (!write_order.w_allowed(vif.awvalid)) vif.wready = 0;
     if (!write_order.aw_allowed(vif.wvalid, vif.wready)) vif.awready = 0;
+    if (aw_delay != 0 && vif.awvalid === 1'b1) begin
+      if (!aw_offer_open) begin
+        aw_offer_open = 1;
+        aw_offered = tb_cycle;
+      end
+      if (tb_cycle < aw_offered + aw_delay) vif.awready = 0;
+    end
   endfunction
 
   function void sample ();
@@ -298,6 +316,10 @@ class cbg_dram_model;
     end
     if (vif.awvalid && vif.awready) begin
       cbg_dram_burst burst = new();
+      int unsigned   beats_owed = vif.awlen + 1;
+      aw_offer_open = 0;
+      foreach (write_addr[i]) beats_owed += write_addr[i].len + 1;
+      if (write_data.size() >= beats_owed) aw_after_all_data++;
       burst.id = vif.awid;
       burst.addr = vif.awaddr;
       burst.len = vif.awlen;

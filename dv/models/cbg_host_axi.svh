@@ -34,6 +34,20 @@ class cbg_host_axi;
   int unsigned latency_min = 20;
   int unsigned latency_max = 120;
   bit interleave = 1;
+
+  // Reads answered in the order their addresses were taken, each burst whole
+  // (+host_read_order=in_order). +host_latency=N fixes the latency of reads
+  // and write responses at N cycles, and +host_read_latency=N that of reads
+  // alone.
+  bit in_order;
+  bit read_latency_fixed;
+  int unsigned read_latency;
+
+  // Cycles AWREADY stays low once an address is offered (+host_aw_hold=N).
+  // W beats are still taken meanwhile.
+  int unsigned aw_delay;
+  bit aw_offer_open;
+  longint unsigned aw_offered;
   longint unsigned error_low[$];
   longint unsigned error_high[$];
 
@@ -72,6 +86,9 @@ class cbg_host_axi;
   int unsigned read_switches;
   int unsigned last_read_id = 'hffff;
 
+  // Write addresses taken after every W beat of their burst
+  int unsigned aw_after_all_data;
+
   // MSI-X request waiting for ready, and the cycle it was first offered
   bit msix_waiting;
   longint unsigned msix_made;
@@ -83,6 +100,7 @@ class cbg_host_axi;
   // Their read beats in arrival order, while log_fetches is set
   cbg_axi_burst fetch_beats[$];
   longint unsigned fetch_beat_arrivals[$];
+  longint unsigned fetch_beat_addrs[$];
 
   // Master obligations, and the ready mode from +host_ready_mode
   cbg_axi_write_order write_order;
@@ -92,6 +110,8 @@ class cbg_host_axi;
   cbg_hold_check msix_hold;
 
   function new(virtual cbg_haxi_if vif, cbg_host_mem mem, cbg_rng rng);
+    string read_order;
+    int unsigned latency;
     this.vif = vif;
     this.mem = mem;
     this.rng = rng;
@@ -100,6 +120,29 @@ class cbg_host_axi;
     w_hold = new("host W");
     ar_hold = new("host AR");
     msix_hold = new("MSI-X");
+    if ($value$plusargs("host_read_order=%s", read_order)) set_read_order(read_order);
+    if ($value$plusargs("host_latency=%d", latency)) set_latency(latency);
+    if ($value$plusargs("host_read_latency=%d", latency)) set_read_latency(latency);
+    void'($value$plusargs("host_aw_hold=%d", aw_delay));
+  endfunction
+
+  function void set_read_order(string order);
+    case (order)
+      "any": in_order = 0;
+      "in_order": in_order = 1;
+      default: $fatal(1, "host AXI: unknown read order %s", order);
+    endcase
+  endfunction
+
+  function void set_latency(int unsigned cycles);
+    latency_min = cycles;
+    latency_max = cycles;
+    read_latency_fixed = 0;
+  endfunction
+
+  function void set_read_latency(int unsigned cycles);
+    read_latency_fixed = 1;
+    read_latency = cycles;
   endfunction
 
   function void reset();
@@ -114,6 +157,7 @@ class cbg_host_axi;
     read_hold = 0;
     resp_hold = 0;
     msix_waiting = 0;
+    aw_offer_open = 0;
     write_order.clear();
     aw_hold.clear();
     w_hold.clear();
@@ -183,6 +227,11 @@ class cbg_host_axi;
     return candidates[rng.range(0, candidates.size()-1)];
   endfunction
 
+  // In-order reads: the oldest read once its latency has passed
+  function int pick_oldest(ref cbg_axi_burst bursts[$]);
+    return (bursts.size() > 0 && bursts[0].due <= tb_cycle) ? 0 : -1;
+  endfunction
+
   function void drive();
     int index;
     vif.arready = !in_reset && rng.chance(ar_ready_percent);
@@ -196,7 +245,7 @@ class cbg_host_axi;
       vif.rvalid = 0;
       if (!in_reset) begin
         if (read_current == null || interleave) begin
-          index = pick(reads);
+          index = in_order ? pick_oldest(reads) : pick(reads);
           read_current = (index >= 0) ? reads[index] : null;
         end
         if (read_current != null) begin
@@ -240,6 +289,13 @@ class cbg_host_axi;
   function void apply_ready_rules();
     if (!write_order.w_allowed(vif.awvalid)) vif.wready = 0;
     if (!write_order.aw_allowed(vif.wvalid, vif.wready)) vif.awready = 0;
+    if (aw_delay != 0 && vif.awvalid === 1'b1) begin
+      if (!aw_offer_open) begin
+        aw_offer_open = 1;
+        aw_offered = tb_cycle;
+      end
+      if (tb_cycle < aw_offered + aw_delay) vif.awready = 0;
+    end
   endfunction
 
   function void sample ();
@@ -268,7 +324,7 @@ class cbg_host_axi;
       burst.id = vif.arid;
       burst.addr = vif.araddr;
       burst.len = vif.arlen;
-      burst.due = tb_cycle + rng.range(latency_min, latency_max);
+      burst.due = tb_cycle + (read_latency_fixed ? read_latency : rng.range(latency_min, latency_max));
       burst.issued = tb_cycle;
       burst.error = hits_error(burst.addr, burst.len) ||
           (burst.id inside {[id_error_first : id_error_last]} &&
@@ -286,6 +342,7 @@ class cbg_host_axi;
       if (log_fetches && read_current.id >= 128) begin
         fetch_beats.push_back(read_current);
         fetch_beat_arrivals.push_back(tb_cycle);
+        fetch_beat_addrs.push_back((read_current.addr & ~64'd63) + 64 * read_current.beat);
       end
       read_current.beat++;
       if (read_current.beat > read_current.len) begin
@@ -303,6 +360,10 @@ class cbg_host_axi;
     end
     if (vif.awvalid && vif.awready) begin
       cbg_axi_burst burst = new();
+      int unsigned  beats_owed = vif.awlen + 1;
+      aw_offer_open = 0;
+      foreach (write_addr[i]) beats_owed += write_addr[i].len + 1;
+      if (write_data.size() >= beats_owed) aw_after_all_data++;
       burst.id = vif.awid;
       burst.addr = vif.awaddr;
       burst.len = vif.awlen;

@@ -648,6 +648,291 @@ module tb_models;
     $display("selftest: 60 PRP layouts walked, %0d chained lists", chained);
   endtask
 
+  // Reads of distinct IDs issued back to back, with RREADY held high. The
+  // beats are logged with their ID and cycle, and the cycle each address was
+  // taken.
+  task automatic timed_host_reads(longint unsigned addr[$], int unsigned len[$],
+                                  output longint unsigned taken[$], output int unsigned ids[$],
+                                  output longint unsigned cycles[$], output line_t data[$]);
+    int unsigned beats = 0;
+    foreach (len[i]) beats += len[i] + 1;
+    taken.delete();
+    ids.delete();
+    cycles.delete();
+    data.delete();
+    host_if.rready = 1;
+    fork
+      begin
+        foreach (addr[i]) begin
+          @(negedge clk);
+          host_if.arvalid = 1;
+          host_if.arid = 20 + i;
+          host_if.araddr = addr[i];
+          host_if.arlen = len[i];
+          host_if.arsize = 6;
+          host_if.arburst = 1;
+          forever begin
+            #1;
+            if (host_if.arready) break;
+            @(negedge clk);
+          end
+          taken.push_back(tb_cycle);
+        end
+        @(negedge clk);
+        host_if.arvalid = 0;
+      end
+      while (ids.size() < beats) begin
+        @(negedge clk);
+        #1;
+        if (host_if.rvalid) begin
+          ids.push_back(host_if.rid);
+          cycles.push_back(tb_cycle);
+          data.push_back(host_if.rdata);
+        end
+      end
+    join
+    @(negedge clk);
+    host_if.rready = 0;
+  endtask
+
+  // Beats that are not where an in-order host puts them: burst after burst
+  // in address order, each whole. With `latency` given, each burst must also
+  // start at the later of its address plus the latency and the cycle after
+  // the previous burst, and send a beat every cycle.
+  function automatic int unsigned in_order_faults(
+      longint unsigned taken[$], int unsigned len[$], int unsigned ids[$],
+      longint unsigned cycles[$], int unsigned latency, bit timed, output int unsigned queued);
+    int unsigned faults = 0;
+    int unsigned beat = 0;
+    longint unsigned free_cycle = 0;
+    queued = 0;
+    foreach (taken[i]) begin
+      longint unsigned start = taken[i] + latency;
+      if (free_cycle > start) begin
+        start = free_cycle;
+        queued++;
+      end
+      for (int b = 0; b <= len[i]; b++) begin
+        if (beat >= ids.size() || ids[beat] != 20 + i) faults++;
+        else if (timed && cycles[beat] != start + b) faults++;
+        beat++;
+      end
+      free_cycle = start + len[i] + 1;
+    end
+    return faults;
+  endfunction
+
+  // In-order mode at a fixed latency: bursts in address order, each whole,
+  // at the exact cycles. The same reads against the default host must show
+  // a reordering, so the check is seen to fail.
+  task automatic test_host_in_order();
+    longint unsigned page = 64'h0000_0042_0000_0000;
+    int unsigned latency = 40;
+    int unsigned queued_total = 0;
+    int unsigned faults;
+    int unsigned queued;
+    longint unsigned addrs[$];
+    int unsigned lens[$];
+    longint unsigned taken[$];
+    int unsigned ids[$];
+    longint unsigned cycles[$];
+    line_t data[$];
+    host_axi.set_read_order("in_order");
+    host_axi.set_latency(latency);
+    for (int round = 0; round < 4; round++) begin
+      int unsigned beat = 0;
+      addrs.delete();
+      lens.delete();
+      for (int r = 0; r < 8; r++) begin
+        addrs.push_back(page + 64 * rng.range(0, 56));
+        lens.push_back(rng.range(0, 7));
+      end
+      timed_host_reads(addrs, lens, taken, ids, cycles, data);
+      faults = in_order_faults(taken, lens, ids, cycles, latency, 1, queued);
+      check(faults == 0, $sformatf(
+            "in-order host: %0d beats out of order or off their cycle", faults));
+      queued_total += queued;
+      foreach (addrs[i]) begin
+        for (int b = 0; b <= lens[i]; b++) begin
+          if (beat < data.size()) begin
+            check(data[beat] == mem.read_line((addrs[i] & ~64'd63) + 64 * b), $sformatf(
+                  "in-order host read %h beat %0d", addrs[i], b));
+          end
+          beat++;
+        end
+      end
+    end
+    check(queued_total > 0, "in-order host: no burst waited for the one before it");
+
+    host_axi.set_read_order("any");
+    host_axi.latency_min = 20;
+    host_axi.latency_max = 120;
+    timed_host_reads(addrs, lens, taken, ids, cycles, data);
+    faults = in_order_faults(taken, lens, ids, cycles, 0, 0, queued);
+    check(faults > 0, "in-order check missed the default host's reordering");
+    $display(
+        "selftest: in-order host at %0d cycles, %0d bursts queued behind another; default host %0d beats out of order",
+        latency, queued_total, faults);
+  endtask
+
+  // Two write bursts to the host whose W beats all go ahead of their
+  // addresses, while the model holds AWREADY low for `delay` cycles after
+  // each address is offered. The handshakes are read from the model's own
+  // counts, as in held_data_bursts.
+  task automatic test_host_aw_delay();
+    cbg_axi_write_order order = host_axi.write_order;
+    longint unsigned page = 64'h0000_0044_0000_0000;
+    int unsigned delay = 50;
+    int unsigned length = 4;
+    longint unsigned offered[2];
+    longint unsigned taken[2];
+    longint unsigned data_done = 0;
+    int unsigned after_all_data;
+    line_t data[2][$];
+    for (int burst = 0; burst < 2; burst++) begin
+      for (int beat = 0; beat < length; beat++) data[burst].push_back({8{rng.next()}});
+    end
+    host_axi.aw_delay = delay;
+    after_all_data = host_axi.aw_after_all_data;
+    host_axi.aw_ready_percent = 100;
+    host_axi.w_ready_percent = 100;
+    order.clear();
+    host_if.bready = 1;
+    @(posedge clk);
+    #1;
+    fork
+      begin
+        longint unsigned addresses_seen;
+        for (int burst = 0; burst < 2; burst++) begin
+          addresses_seen = order.aw_taken;
+          host_if.awvalid = 1;
+          host_if.awid = 30 + burst;
+          host_if.awaddr = page + 4096 * burst;
+          host_if.awlen = length - 1;
+          host_if.awsize = 6;
+          host_if.awburst = 1;
+          offered[burst] = tb_cycle;
+          do begin
+            @(posedge clk);
+            #1;
+          end while (order.aw_taken == addresses_seen);
+          taken[burst] = tb_cycle;
+        end
+        host_if.awvalid = 0;
+      end
+      begin
+        int unsigned beats_seen;
+        for (int beat = 0; beat < 2 * length; beat++) begin
+          beats_seen = order.w_beats + 64 * int'(order.w_bursts);
+          host_if.wvalid = 1;
+          host_if.wdata = data[beat/length][beat%length];
+          host_if.wstrb = '1;
+          host_if.wlast = beat % length == length - 1;
+          do begin
+            @(posedge clk);
+            #1;
+          end while (order.w_beats + 64 * int'(order.w_bursts) == beats_seen);
+        end
+        host_if.wvalid = 0;
+        data_done = tb_cycle;
+      end
+    join
+    repeat (300) @(negedge clk);
+    host_if.bready = 0;
+    check(host_axi.outstanding() == 0, "host AW delay: writes not answered");
+    check(data_done < taken[0], "host AW delay: write data not all taken ahead of the addresses");
+    after_all_data = host_axi.aw_after_all_data - after_all_data;
+    check(after_all_data == 2, $sformatf(
+          "host AW delay: %0d addresses after all their data", after_all_data));
+    foreach (taken[burst]) begin
+      longint unsigned waited = taken[burst] - offered[burst];
+      check(waited == delay + 1, $sformatf(
+            "host AW delay: address %0d taken after %0d", burst, waited));
+      foreach (data[burst][beat]) begin
+        check(mem.read_line(page + 4096 * burst + 64 * beat) == data[burst][beat], $sformatf(
+              "host AW delay: burst %0d beat %0d", burst, beat));
+      end
+    end
+    host_axi.aw_delay = 0;
+    host_axi.aw_ready_percent = 80;
+    host_axi.w_ready_percent = 80;
+    $display("selftest: host AWREADY held %0d cycles with the data of two bursts taken first",
+             delay);
+  endtask
+
+  // The same on the DRAM port, with line bursts
+  task automatic test_dram_aw_delay();
+    cbg_axi_write_order order = dram.write_order;
+    longint unsigned base = 64'h0000_0010_0000;
+    int unsigned delay = 50;
+    longint unsigned offered[2];
+    longint unsigned taken[2];
+    longint unsigned data_done = 0;
+    int unsigned after_all_data;
+    logic [255:0] data[2][2];
+    foreach (data[burst, beat]) data[burst][beat] = {4{rng.next()}};
+    dram.aw_delay  = delay;
+    after_all_data = dram.aw_after_all_data;
+    order.clear();
+    dram_if.bready = 1;
+    @(posedge clk);
+    #1;
+    fork
+      begin
+        longint unsigned addresses_seen;
+        for (int burst = 0; burst < 2; burst++) begin
+          addresses_seen = order.aw_taken;
+          dram_if.awvalid = 1;
+          dram_if.awid = 40 + burst;
+          dram_if.awaddr = base + 64 * burst;
+          dram_if.awlen = 1;
+          dram_if.awsize = 5;
+          dram_if.awburst = 1;
+          offered[burst] = tb_cycle;
+          do begin
+            @(posedge clk);
+            #1;
+          end while (order.aw_taken == addresses_seen);
+          taken[burst] = tb_cycle;
+        end
+        dram_if.awvalid = 0;
+      end
+      begin
+        int unsigned beats_seen;
+        for (int beat = 0; beat < 4; beat++) begin
+          beats_seen = order.w_beats + 64 * int'(order.w_bursts);
+          dram_if.wvalid = 1;
+          dram_if.wdata = data[beat/2][beat%2];
+          dram_if.wstrb = '1;
+          dram_if.wlast = beat % 2 == 1;
+          do begin
+            @(posedge clk);
+            #1;
+          end while (order.w_beats + 64 * int'(order.w_bursts) == beats_seen);
+        end
+        dram_if.wvalid = 0;
+        data_done = tb_cycle;
+      end
+    join
+    repeat (300) @(negedge clk);
+    dram_if.bready = 0;
+    check(dram.outstanding() == 0, "dram AW delay: writes not answered");
+    check(data_done < taken[0], "dram AW delay: write data not all taken ahead of the addresses");
+    after_all_data = dram.aw_after_all_data - after_all_data;
+    check(after_all_data == 2, $sformatf(
+          "dram AW delay: %0d addresses after all their data", after_all_data));
+    foreach (taken[burst]) begin
+      longint unsigned waited = taken[burst] - offered[burst];
+      check(waited == delay + 1, $sformatf(
+            "dram AW delay: address %0d taken after %0d", burst, waited));
+      check(dram.peek_line(base + 64 * burst) == {data[burst][1], data[burst][0]}, $sformatf(
+            "dram AW delay: line %0d", burst));
+    end
+    dram.aw_delay = 0;
+    $display("selftest: dram AWREADY held %0d cycles with the data of two lines taken first",
+             delay);
+  endtask
+
   initial begin
     longint unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -678,6 +963,9 @@ module tb_models;
     test_store();
     test_prps();
     test_image();
+    test_host_in_order();
+    test_host_aw_delay();
+    test_dram_aw_delay();
     if (errors == 0) $display("TEST PASSED");
     else $error("selftest: %0d errors", errors);
     $finish;
