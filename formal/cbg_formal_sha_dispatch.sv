@@ -29,6 +29,7 @@ module cbg_formal_sha_dispatch
       CacheWays: 2,
       NumMshrs: 2,
       HostReads: 2,
+      HostReadBeats: 64,
       OverflowEntries: 2,
       MaxBurst: 1,
       AdminSlots: 1,

@@ -18,6 +18,7 @@ package cbg_pkg;
     int unsigned CacheWays;
     int unsigned NumMshrs;
     int unsigned HostReads;
+    int unsigned HostReadBeats;
     int unsigned OverflowEntries;
     int unsigned MaxBurst;
     int unsigned AdminSlots;
@@ -39,6 +40,7 @@ package cbg_pkg;
       CacheWays: 8,
       NumMshrs: 32,
       HostReads: 64,
+      HostReadBeats: 96,
       OverflowEntries: 64,
       MaxBurst: 8,
       AdminSlots: 8,
@@ -60,6 +62,7 @@ package cbg_pkg;
       CacheWays: 8,
       NumMshrs: 32,
       HostReads: 64,
+      HostReadBeats: 96,
       OverflowEntries: 64,
       MaxBurst: 8,
       AdminSlots: 8,

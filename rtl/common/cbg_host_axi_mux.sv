@@ -4,7 +4,9 @@
 // records the granted AWs, and W beats follow it without waiting for the
 // host's AWREADY. With HostRegs every host-side channel passes through a skid
 // buffer, and without them an AW is recorded on the first cycle it is offered,
-// so its W beats may leave before it.
+// so its W beats may leave before it. ReadBeatLimit, when not 0, bounds the
+// read beats that client 0 has outstanding, because a host that returns reads
+// in order makes client 1 wait for every beat requested ahead of it.
 module cbg_host_axi_mux #(
     parameter type ar_t = cbg_pkg::haxi_ar_t,
     parameter type r_t = cbg_pkg::haxi_r_t,
@@ -13,6 +15,7 @@ module cbg_host_axi_mux #(
     parameter type b_t = cbg_pkg::haxi_b_t,
     parameter int unsigned WriteOrderDepth = 8,
     parameter bit HostRegs = 1'b1,
+    parameter int unsigned ReadBeatLimit = 0,
     localparam int unsigned Clients = 2
 ) (
     input logic clk,
@@ -77,6 +80,7 @@ module cbg_host_axi_mux #(
   logic                                    b_ready;
   b_t                                      b;
 
+  logic    [                  Clients-1:0] ar_request;
   logic                                    ar_gnt_valid;
   logic    [                  Clients-1:0] ar_gnt;
   client_t                                 ar_client;
@@ -99,13 +103,46 @@ module cbg_host_axi_mux #(
   client_t                                 r_client;
   client_t                                 b_client;
 
+  // Client 0 read beat bound
+  if (ReadBeatLimit != 0) begin : g_read_limit
+    localparam int unsigned RoomWidth = $clog2(ReadBeatLimit + 1);
+
+    logic [RoomWidth-1:0] read_room;
+    logic                 read_fits;
+    logic                 read_taken;
+    logic                 read_beat_back;
+
+    // The room is kept rather than the count, so that a request is held on a
+    // compare alone. It only shrinks when client 0's own AR is taken, so a
+    // request that fits stays eligible until then.
+    assign read_fits = 32'(client_ar[0].len) < 32'(read_room);
+    assign read_taken = client_ar_valid[0] && client_ar_ready[0];
+    assign read_beat_back = r_valid && r_ready && r_client == client_t'(0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_room <= RoomWidth'(ReadBeatLimit);
+      end else if (read_taken || read_beat_back) begin
+        read_room <= RoomWidth'(32'(read_room) - (read_taken ? 32'(client_ar[0].len) + 1 : 0) +
+                                32'(read_beat_back));
+      end
+    end
+
+    always_comb begin
+      ar_request = client_ar_valid;
+      ar_request[0] = client_ar_valid[0] && read_fits;
+    end
+  end else begin : g_read_open
+    assign ar_request = client_ar_valid;
+  end
+
   // Read request arbitration
   cbg_rr_arb #(
       .Requesters(Clients)
   ) u_ar_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (client_ar_valid),
+      .req      (ar_request),
       .hold     (1'b0),
       .accept   (ar_ready),
       .gnt_valid(ar_gnt_valid),
@@ -372,6 +409,25 @@ module cbg_host_axi_mux #(
       aw_client
   ))
   else $error("AW withdrawn or switched client before it was taken");
+
+  // Client 0 read beat bound
+  if (ReadBeatLimit != 0) begin : g_read_limit_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(g_read_limit.read_room) <= ReadBeatLimit)
+    else $error("client 0 read beats below zero");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_read_limit.read_taken |-> 32'(client_ar[0].len) < 32'(g_read_limit.read_room))
+    else $error("client 0 read beats past their limit");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_read_limit.read_beat_back |-> 32'(g_read_limit.read_room) < ReadBeatLimit)
+    else $error("client 0 read beat with none outstanding");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        client_ar_valid[0] |-> 32'(client_ar[0].len) < ReadBeatLimit)
+    else $error("client 0 burst longer than its beat limit");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ar_request[0] && !client_ar_ready[0] |=> ar_request[0])
+    else $error("client 0 read lost its room before it was taken");
+  end
 `endif
 
 endmodule

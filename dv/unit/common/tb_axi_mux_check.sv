@@ -1,10 +1,12 @@
 // Two read and two write clients through the host AXI mux to a host memory
 // model that answers out of order across IDs, with back-pressure everywhere.
 // The host can hold AWREADY until it sees write data, WREADY until AWVALID,
-// or both.
+// or both. Client 0's read beats outstanding are counted here as well and
+// checked against the mux's limit.
 module tb_axi_mux_check #(
     parameter int unsigned Bursts = 400,
-    parameter bit HostRegs = 1'b1
+    parameter bit HostRegs = 1'b1,
+    parameter int unsigned ReadBeatLimit = 0
 ) (
     input  logic       clk,
     input  logic       rst_n,
@@ -12,6 +14,7 @@ module tb_axi_mux_check #(
     input  int         seed,
     input  int         ready_percent,
     input  logic [1:0] host_mode,
+    input  logic       long_reads,
     output logic       done
 );
 
@@ -61,7 +64,8 @@ module tb_axi_mux_check #(
   haxi_b_t                host_b;
 
   cbg_host_axi_mux #(
-      .HostRegs(HostRegs)
+      .HostRegs     (HostRegs),
+      .ReadBeatLimit(ReadBeatLimit)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -147,21 +151,27 @@ module tb_axi_mux_check #(
   logic                      host_b_fired;
 
   // Client expectations
-  burst_t                    read_expect    [Clients] [128] [$];
-  burst_t                    write_expect   [Clients] [128] [$];
-  burst_t                    write_data_plan[Clients] [  $];
-  int unsigned               read_beat      [Clients] [128];
-  int unsigned               write_beat     [Clients];
-  int                        reads_issued   [Clients];
-  int                        writes_issued  [Clients];
+  burst_t                    read_expect      [Clients] [128] [$];
+  burst_t                    write_expect     [Clients] [128] [$];
+  burst_t                    write_data_plan  [Clients] [  $];
+  int unsigned               read_beat        [Clients] [128];
+  int unsigned               write_beat       [Clients];
+  int                        reads_issued     [Clients];
+  int                        writes_issued    [Clients];
   int                        reads_done;
   int                        writes_done;
 
+  // Client 0 read beats outstanding, the most seen, and the cycles in which
+  // its waiting read did not fit
+  int                        read_beats;
+  int                        read_beats_most;
+  int                        read_held_cycles;
+
   // Host model state
-  burst_t                    host_reads     [      $];
-  burst_t                    host_writes    [      $];
-  haxi_w_t                   host_beats     [      $];
-  burst_t                    host_responses [      $];
+  burst_t                    host_reads       [      $];
+  burst_t                    host_writes      [      $];
+  haxi_w_t                   host_beats       [      $];
+  burst_t                    host_responses   [      $];
   int                        host_read_pick;
   int unsigned               host_read_beat;
 
@@ -201,7 +211,7 @@ module tb_axi_mux_check #(
           burst.client = client;
           burst.id = haxi_id_t'($urandom);
           burst.addr = {$urandom, 26'($urandom), 6'b0};
-          burst.len = $urandom_range(3);
+          burst.len = (client == 0 && long_reads) ? 3 : $urandom_range(3);
           client_ar[client] = '{id: burst.id, addr: burst.addr, len: 8'(burst.len)};
           client_ar_valid[client] = 1'b1;
           burst.id[7] = 1'b0;
@@ -303,6 +313,15 @@ module tb_axi_mux_check #(
     @(negedge clk);
     client_r_ready = '0;
     client_b_ready = '0;
+    if (ReadBeatLimit != 0) begin
+      if (read_beats_most != int'(ReadBeatLimit))
+        $error(
+            "client 0 read beats reached %0d, never their limit of %0d",
+            read_beats_most,
+            ReadBeatLimit
+        );
+      if (read_held_cycles == 0) $error("client 0 read never held at its beat limit");
+    end
     done = 1'b1;
   end
 
@@ -338,6 +357,9 @@ module tb_axi_mux_check #(
       host_b_fired = 1'b0;
       reads_done = 0;
       writes_done = 0;
+      read_beats = 0;
+      read_beats_most = 0;
+      read_held_cycles = 0;
       host_beats.delete();
       foreach (read_beat[client, id]) read_beat[client][id] = 0;
     end else if (enable && !done) begin
@@ -346,6 +368,19 @@ module tb_axi_mux_check #(
       w_fired = client_w_valid & client_w_ready;
       host_r_fired = host_r_valid && host_r_ready;
       host_b_fired = host_b_valid && host_b_ready;
+
+      // Client 0 read beat limit
+      if (ReadBeatLimit != 0) begin
+        if (client_ar_valid[0] && !client_ar_ready[0] &&
+            read_beats + int'(client_ar[0].len) + 1 > int'(ReadBeatLimit))
+          read_held_cycles++;
+        if (ar_fired[0]) read_beats += int'(client_ar[0].len) + 1;
+        if (client_r_valid[0] && client_r_ready[0]) read_beats--;
+        if (read_beats > int'(ReadBeatLimit))
+          $error("client 0 has %0d read beats outstanding, limit %0d", read_beats, ReadBeatLimit);
+        if (read_beats < 0) $error("client 0 got more read beats than it asked for");
+        if (read_beats > read_beats_most) read_beats_most = read_beats;
+      end
 
       // Host side requests carry the client in ID bit 7
       if (host_ar_valid && host_ar_ready) begin

@@ -15,6 +15,7 @@ module tb_common;
   bit    mid_reset;
   bit    prefill;
   logic  [1:0] host_mode;
+  bit    long_reads;
 
   // Checker selection
   typedef enum int {
@@ -78,9 +79,10 @@ module tb_common;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("hold=%d", hold_percent)) hold_percent = 0;
     mid_reset = $test$plusargs("mid_reset");
-    prefill   = $test$plusargs("prefill");
+    prefill = $test$plusargs("prefill");
+    long_reads = $test$plusargs("long_reads");
     host_mode = {$test$plusargs("w_after_aw") != 0, $test$plusargs("aw_after_w") != 0};
-    selected  = -1;
+    selected = -1;
     foreach (checker_names[index]) begin
       // A test is named by its checker, optionally followed by a hyphen and a variant
       if (test == checker_names[index]) selected = index;
@@ -300,9 +302,11 @@ module tb_common;
       .done  (done[Ram1r1w64])
   );
 
-  // Host AXI mux
+  // Host AXI mux. Client 0's limit lets one or two bursts of up to four beats
+  // through with host registers, and exactly one without.
   tb_axi_mux_check #(
-      .HostRegs(1'b1)
+      .HostRegs     (1'b1),
+      .ReadBeatLimit(6)
   ) u_axi_mux (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -310,11 +314,13 @@ module tb_common;
       .seed         (seed),
       .ready_percent(ready_percent),
       .host_mode    (host_mode),
+      .long_reads   (long_reads),
       .done         (done[AxiMux])
   );
 
   tb_axi_mux_check #(
-      .HostRegs(1'b0)
+      .HostRegs     (1'b0),
+      .ReadBeatLimit(4)
   ) u_axi_mux_direct (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -322,6 +328,7 @@ module tb_common;
       .seed         (seed),
       .ready_percent(ready_percent),
       .host_mode    (host_mode),
+      .long_reads   (long_reads),
       .done         (done[AxiMuxDirect])
   );
 

@@ -407,6 +407,7 @@ module tb_formal_sva;
       CacheWays: 2,
       NumMshrs: 2,
       HostReads: 2,
+      HostReadBeats: 64,
       OverflowEntries: 2,
       MaxBurst: 1,
       AdminSlots: 1,
