@@ -1025,11 +1025,12 @@ module cbg_top
   assign cqe_b = mux_b;
 
   cbg_host_axi_mux #(
-      .ar_t(haxi_ar_t),
-      .r_t (haxi_r_t),
-      .aw_t(haxi_aw_t),
-      .w_t (haxi_w_t),
-      .b_t (haxi_b_t)
+      .ar_t         (haxi_ar_t),
+      .r_t          (haxi_r_t),
+      .aw_t         (haxi_aw_t),
+      .w_t          (haxi_w_t),
+      .b_t          (haxi_b_t),
+      .ReadBeatLimit(Cfg.HostReadBeats)
   ) u_host_axi_mux (
       .clk(clk),
       .rst_n(rst_n),
@@ -1188,22 +1189,51 @@ module cbg_top
   ))
   else $error("management read data withdrawn or changed before RREADY");
 
-  // W never waits for AWREADY. While an AW waits at a master port, write data
-  // must appear within AwStallLimit cycles. The limit is loose because a data
-  // write first reads its lines from the chunk buffer.
+  // W never waits for AWREADY. While an AW waits at a master port and no beat
+  // of its own burst has been offered, write data must appear within
+  // AwStallLimit cycles. The limit is loose because a data write first reads
+  // its lines from the chunk buffer.
   localparam int unsigned AwStallLimit = 256;
 
+  // W bursts follow AW order, so the waiting AW's burst has begun once more
+  // bursts have had their first beat taken than AWs have been taken. A slave
+  // may take every beat and still hold AWREADY, and the check then rests.
+  int                                host_w_lead;
+  int                                dram_w_lead;
+  logic                              host_w_inside;
+  logic                              dram_w_inside;
+  logic                              host_w_first;
+  logic                              dram_w_first;
   logic [$clog2(AwStallLimit+1)-1:0] host_aw_stall;
   logic [$clog2(AwStallLimit+1)-1:0] dram_aw_stall;
+
+  assign host_w_first = m_host_wvalid && m_host_wready && !host_w_inside;
+  assign dram_w_first = m_dram_wvalid && m_dram_wready && !dram_w_inside;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_w_lead   <= 0;
+      dram_w_lead   <= 0;
+      host_w_inside <= 1'b0;
+      dram_w_inside <= 1'b0;
+    end else begin
+      host_w_lead <= host_w_lead + int'(host_w_first) - int'(m_host_awvalid && m_host_awready);
+      dram_w_lead <= dram_w_lead + int'(dram_w_first) - int'(m_dram_awvalid && m_dram_awready);
+      if (m_host_wvalid && m_host_wready) host_w_inside <= !m_host_wlast;
+      if (m_dram_wvalid && m_dram_wready) dram_w_inside <= !m_dram_wlast;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_aw_stall <= '0;
       dram_aw_stall <= '0;
     end else begin
-      if (!m_host_awvalid || m_host_awready || m_host_wvalid) host_aw_stall <= '0;
+      if (!m_host_awvalid || m_host_awready || m_host_wvalid || host_w_lead > 0)
+        host_aw_stall <= '0;
       else if (32'(host_aw_stall) < AwStallLimit) host_aw_stall <= host_aw_stall + 1'b1;
-      if (!m_dram_awvalid || m_dram_awready || m_dram_wvalid) dram_aw_stall <= '0;
+      if (!m_dram_awvalid || m_dram_awready || m_dram_wvalid || dram_w_lead > 0)
+        dram_aw_stall <= '0;
       else if (32'(dram_aw_stall) < AwStallLimit) dram_aw_stall <= dram_aw_stall + 1'b1;
     end
   end
