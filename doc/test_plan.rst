@@ -31,7 +31,13 @@ for the same seed.
        and SLVERR on address ranges a test marks. A write becomes visible in
        host memory when its write response is issued, so a CQE that overtakes
        its command's data is caught by the read check. The write channels
-       follow one of the ready modes below (``+host_ready_mode``).
+       follow one of the ready modes below (``+host_ready_mode``). With
+       ``+host_read_order=in_order`` the host answers reads in the order it
+       took their addresses, each burst whole and one beat a cycle, so a
+       burst starts at the later of its latency and the end of the burst
+       before it. ``+host_latency=N`` fixes the latency of reads and write
+       responses at N cycles, and ``+host_aw_hold=N`` holds AWREADY low for N
+       cycles after each address is offered while W beats are still taken.
    * - Host NVMe driver
      - SQ and CQ rings in host memory, PRP1 with a random dword offset, PRP2
        as a page or a list pointer with a random qword offset, chained lists
@@ -65,7 +71,8 @@ for the same seed.
        data of an error response is junk, and a failed write leaves the line
        unchanged. The model also keeps the image as acknowledged by write
        responses, for the durability checks. The write channels follow one
-       of the ready modes below (``+dram_ready_mode``).
+       of the ready modes below (``+dram_ready_mode``), and
+       ``+dram_aw_hold=N`` holds AWREADY as on the host.
    * - Flash model
      - Command and completion queues and both data streams, a block store,
        latency from 50 to 400 cycles (or full rate), write data checked to
@@ -186,7 +193,14 @@ host model from a master that holds the second burst's data until that
 burst's address is taken. In aw_with_w the address is taken with a beat of
 the first burst. In aw_with_own_w the channels stall until the stall check
 fires, and once the master gives in, the address is taken in the cycle of its
-own first beat.
+own first beat. In the in-order mode, eight reads of distinct IDs at a latency
+of 40 cycles must come back burst after burst in address order, each burst
+starting exactly at the later of its latency and the cycle after the burst
+before it. The same reads against the default host must break that order, so
+the check is seen to fail. With AWREADY held for 50 cycles, the host and the
+DRAM model each take the data of two bursts ahead of both addresses, take each
+address exactly 50 cycles after it was offered, and store each burst's data
+at its own address.
 
 Tests
 -----
@@ -407,6 +421,28 @@ Tests
        the requests the host took. Last, cmd_done is preloaded just below
        2^32 and chunk_zero just below 2^48, and two more zero writes must
        carry the first into its high half and wrap the second.
+   * - cq_word3_alone
+     - CQs 0 to 4 created in order, so CQ 4's words 0 to 2 are staged last.
+       CQ 2's word 3 is then written alone to stop and restart it and to turn
+       its interrupts off and on again. Its CQEs must stay in its own memory
+       at its own tail with the right phase and vector, no MSI-X request may
+       come for it while its interrupts are off, and no other CQ's memory may
+       change.
+   * - admin_stats
+     - 22 admin commands, one completed with 1/0Dh, must leave cmd_done and
+       cmd_error at 0. I/O completions, one of them LBA Out of Range, must
+       then be counted exactly, with an admin command among them.
+   * - ct_share_change
+     - A domain's DOM_CT_SHARE lowered while it holds results. Its next
+       duplicate must release exactly one held result early (ct_early, the
+       domain's early count and the event), a unique seed of 0 then ends its
+       other holds, and a second domain must hold up to its own share.
+   * - bucket_rate_change
+     - NS_BYTE_RATE and NS_BYTE_BURST written back to back while the byte
+       bucket is below zero (a 32 KiB write taken on a positive level). The
+       level must reload to the burst, stay within its bounds and refill at
+       the new rate, every level must return to its burst when idle, and
+       every write must complete with its data.
    * - cache_partition
      - Domain 1 floods 700 unique writes in ways 1 to 7. Namespace 1 (domain
        0, way 0) must then read its chunks without a DRAM read of its L2P
@@ -516,6 +552,18 @@ Tests
        sgl_random (seed 3) with both slaves taking an address only with its
        own first beat, so that neither port may hold a burst's data until its
        address is taken.
+   * - aw_hold_host
+     - Eight chunks written, then reads of one and two chunks while the host
+       takes every W beat but holds AWREADY low for 1,200 cycles after each
+       address is offered, CQE writes included. The reads must complete with
+       their data, and at least one address must have been taken after all
+       of its data.
+   * - aw_hold_dram
+     - Twelve chunks written (one content four times), fetch stopped, and the
+       cache cleaned through the CSR while the DRAM takes every W beat and
+       holds AWREADY low for 1,200 cycles after each address. The clean must
+       complete with at least one line written back after all of its data,
+       and the image check and a read-back must pass.
 
 The write_fua and flush_durable tests also check the durability rule at
 each completion, against the DRAM image as acknowledged by write responses.
@@ -533,15 +581,17 @@ check.
 Performance targets
 -------------------
 
-Seven tests measure the requirements' targets and fail when a figure misses
+Eight tests measure the requirements' targets and fail when a figure misses
 its target. They run the models at the rates the targets name: DRAM at 60
 cycles with no jitter or back-pressure, and the flash back end at full rate.
 At full rate the flash model takes a command and a 64-byte data beat every
 cycle in each direction and completes a command one cycle after its last
 write beat, or streams a read's 64 beats back to back. The host never
-back-pressures, keeps its 20 to 120 cycle read latency and places every
-buffer on a page boundary. Firmware sizes the shared pools so that the floors
-and the pools together take every slot, tag and buffer of the block.
+back-pressures, keeps its 20 to 120 cycle latency and places every buffer on
+a page boundary. Firmware sizes the shared pools so that the floors and the
+pools together take every slot, tag and buffer of the block. Only
+perf_read_isolation_in_order differs, with a fixed host latency and flash
+commands of 60 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -568,7 +618,22 @@ and the pools together take every slot, tag and buffer of the block.
        written chunks, once alone and once while namespace 3 (domain 1) keeps
        one queue at 128 unique writes, measured after the flood's first 256
        completions. The 99th percentile is the 495th of the 500 latencies in
-       order, from submission to CQE.
+       order, from submission to CQE. A second line (seed 55) runs it with
+       the in-order host at 100 cycles.
+   * - perf_read_isolation_in_order
+     - The same target with a host that answers reads in order at 100 cycles
+       (40 cycles on the seed 3 line) and flash commands of 60 cycles. Write
+       responses take the same fixed latency, except on the seed 4 and 5
+       lines, where only reads are answered after 100 and 40 cycles and write
+       responses keep the 20 to 120 cycles of the other tests.
+       Namespace 1 (domain 0) reads one of 64 written chunks at a time at
+       depth 4 on SQ 1, 150 reads alone and 150 more once namespace 2
+       (domain 1, slot floor 160) has flooded unique writes at depth 32 on
+       each of SQs 2 to 5 for 25,000 cycles. The flood runs on during the
+       reads. The 99th percentile is the 149th of the 150 latencies, from
+       submission to CQE. The test also prints the 99th percentile from
+       submission to the arrival of the read's SQE at the block, and the
+       flood's bytes per cycle.
    * - perf_constant_time
      - Namespace 1 in constant-time mode writes unique and duplicate 4 KiB
        chunks in turn at depth 16 while namespace 3 (domain 1) floods unique

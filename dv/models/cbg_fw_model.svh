@@ -16,6 +16,8 @@ class cbg_fw_model;
   localparam int unsigned CstsCfs = 1;
   localparam logic [7:0] AdminAsyncEvent = 8'h0c;
   localparam int unsigned CtShareReset = cbg_pkg::CbgCfgFull.NumTags / 16;
+  localparam int unsigned SetFeaturesSave = 31;
+  localparam cbg_pkg::status_t StsFeatureNotSaveable = {3'd1, 8'h0d};
 
   cbg_axil_master mgmt;
   virtual cbg_axil_if vif;
@@ -236,8 +238,7 @@ class cbg_fw_model;
     write(addr + 12, {28'd0, 2'(prio), stopped, enabled});
   endtask
 
-  // The units stage words 0 to 2 of one entry, so stopping an SQ rewrites
-  // the whole entry
+  // Stopping an SQ rewrites its whole entry
   task stop_sq(int unsigned qid);
     write_sq(qid, sq_base[qid], sq_entries[qid], sq_cqid[qid], sq_prio[qid], 1, 1);
   endtask
@@ -248,6 +249,13 @@ class cbg_fw_model;
     write(addr, base[31:0]);
     write(addr + 4, base[63:32]);
     write(addr + 8, {5'd0, 11'(vector), 16'(entries - 1)});
+    write_cq_word3(qid, irq, count, time_units, enabled);
+  endtask
+
+  // Word 3 alone applies the words 0 to 2 last written for the same CQ
+  task write_cq_word3(int unsigned qid, bit irq, int unsigned count, int unsigned time_units,
+                      bit enabled);
+    logic [15:0] addr = cbg_regs_pkg::CsrCqTable + cbg_regs_pkg::QueueStride * qid;
     write(addr + 12, {8'd0, 8'(time_units), 8'(count), 6'd0, irq, enabled});
   endtask
 
@@ -427,7 +435,9 @@ class cbg_fw_model;
       end
       8'h04:   write_cq(qid, 0, 1, 0, 0, 0, 0, 0);
       8'h09, 8'h0a: begin
-        if (entry.cdw10[7:0] == 8'h07) dw0 = {16'd127, 16'd127};
+        // No feature of this controller can be saved
+        if (entry.opcode == 8'h09 && entry.cdw10[SetFeaturesSave]) result = StsFeatureNotSaveable;
+        else if (entry.cdw10[7:0] == 8'h07) dw0 = {16'd127, 16'd127};
         else result = {3'd0, 8'h02};
       end
       AdminIdentify: begin

@@ -171,24 +171,62 @@
     env.quiesce_and_check();
   endtask
 
+  // Commands of the last timed_reads and the host address of each one's SQE
+  cbg_host_cmd timed_cmds[$];
+  longint unsigned timed_sqe_addrs[$];
+
   // Reads of one chunk each at depth 4 on queue 1; returns their latencies
   task timed_reads(int unsigned count, longint unsigned chunks, output longint unsigned latency[$]);
     cbg_host_cmd cmds[$];
     latency.delete();
+    timed_sqe_addrs.delete();
     for (int i = 0; i < count; i++) begin
       cbg_host_cmd cmd;
       while (env.host.pending(1) >= 4) @(negedge env.host_vif.clk);
       cmd = env.make_read(1, 1, 64'(env.rng.range(0, int'(chunks) - 1)), 1);
+      timed_sqe_addrs.push_back(env.host.sqs[1].base + 64 * env.host.sqs[1].tail);
       env.host.submit(cmd);
       cmds.push_back(cmd);
     end
     while (env.host.pending(1) > 0) @(negedge env.host_vif.clk);
     foreach (cmds[i]) latency.push_back(cmds[i].complete_cycle - cmds[i].submit_cycle);
+    timed_cmds = cmds;
   endtask
+
+  function void clear_fetch_log();
+    env.host_axi.fetches.delete();
+    env.host_axi.fetch_beats.delete();
+    env.host_axi.fetch_beat_arrivals.delete();
+    env.host_axi.fetch_beat_addrs.delete();
+  endfunction
+
+  // Cycles from each timed read's submission to the arrival of its SQE at
+  // the block, from the fetch beats that the host logged meanwhile. A read
+  // whose SQE was not seen counts as a failure.
+  function void sqe_latencies(output longint unsigned latency[$]);
+    latency.delete();
+    foreach (timed_cmds[i]) begin
+      longint unsigned arrival = 0;
+      foreach (env.host_axi.fetch_beat_addrs[b]) begin
+        if (env.host_axi.fetch_beat_addrs[b] == timed_sqe_addrs[i] &&
+            env.host_axi.fetch_beat_arrivals[b] >= timed_cmds[i].submit_cycle) begin
+          arrival = env.host_axi.fetch_beat_arrivals[b];
+          break;
+        end
+      end
+      if (arrival == 0) begin
+        failures++;
+        $error("test: SQE of read %0d at %h not seen at the host port", i, timed_sqe_addrs[i]);
+      end else begin
+        latency.push_back(arrival - timed_cmds[i].submit_cycle);
+      end
+    end
+  endfunction
 
   function longint unsigned percentile99(longint unsigned values[$]);
     longint unsigned sorted[$] = values;
     int unsigned rank;
+    if (values.size() == 0) return 0;
     sorted.sort();
     rank = (99 * sorted.size() + 99) / 100;
     return sorted[rank-1];
@@ -234,6 +272,106 @@
     $display(
         "perf: read p99 %0d cycles alone, %0d cycles under the flood (%0.1f%% growth, %0d reads each, %0d flood writes meanwhile)",
         alone, flooded, 100.0 * growth, reads, done_cmds(3) - flood_start);
+    $display("perf: host reads %s", host_reads());
+    if (growth > LatencyGrowthLimit) begin
+      failures++;
+      $error("test: read p99 grew %0.1f%%, target at most 25%%", 100.0 * growth);
+    end
+    env.quiesce_and_check();
+  endtask
+
+  function string host_reads();
+    string latency = env.host_axi.latency_min == env.host_axi.latency_max ?
+        $sformatf("%0d cycles", env.host_axi.latency_min) :
+        $sformatf("%0d to %0d cycles", env.host_axi.latency_min, env.host_axi.latency_max);
+    if (env.host_axi.read_latency_fixed) begin
+      return {env.host_axi.in_order ? "in order" : "reordered across IDs", " after ",
+              $sformatf("%0d cycles, write responses after %s", env.host_axi.read_latency, latency)};
+    end
+    return {env.host_axi.in_order ? "in order" : "reordered across IDs", " after ", latency};
+  endfunction
+
+  // The read-isolation target with a host that answers reads in the order
+  // it took their addresses, one beat a cycle, after a fixed latency (100
+  // cycles unless +host_latency says otherwise, or for reads alone
+  // +host_read_latency). Namespace 1 (domain 0)
+  // reads at depth 4 on SQ 1, alone and then while namespace 2 (domain 1,
+  // slot floor 160) floods unique writes at depth 32 on each of SQs 2 to 5,
+  // which it has done for 25,000 cycles when the reads start. Flash commands
+  // take 60 cycles here.
+  task perf_read_isolation_in_order();
+    int unsigned reads = 150;
+    int unsigned host_latency = 100;
+    longint unsigned flood_cycles = 25_000;
+    longint unsigned chunks = 64;
+    longint unsigned latency[$];
+    longint unsigned sqe_latency[$];
+    longint unsigned alone;
+    longint unsigned flooded;
+    longint unsigned sqe_alone;
+    longint unsigned sqe_flooded;
+    longint unsigned flood_start_bytes;
+    longint unsigned warmup_bytes;
+    longint unsigned reads_start_cycle;
+    longint unsigned reads_cycles;
+    longint unsigned reads_bytes;
+    real growth;
+    void'($value$plusargs("perf_reads=%d", reads));
+    void'($value$plusargs("host_latency=%d", host_latency));
+    set_full_rate();
+    env.flash.latency_min = 60;
+    env.flash.latency_max = 60;
+    env.host_axi.set_read_order("in_order");
+    if (!env.host_axi.read_latency_fixed) env.host_axi.set_latency(host_latency);
+    env.cfg.ns[1].domain = 1;
+    env.cfg.ns[1].slot_floor = 160;
+    env.cfg.ns[2].enabled = 0;
+    use_whole_pools();
+    env.bring_up(5);
+
+    // Data to read
+    for (longint unsigned lba = 0; lba < chunks; lba += 4) begin
+      env.write_chunks(1, 1, lba,
+                       '{unique_content(), unique_content(), unique_content(), unique_content()});
+    end
+    env.quiesce_and_check();
+
+    clear_fetch_log();
+    env.host_axi.log_fetches = 1;
+    timed_reads(reads, chunks, latency);
+    alone = percentile99(latency);
+    sqe_latencies(sqe_latency);
+    sqe_alone = percentile99(sqe_latency);
+
+    flood_stop = 0;
+    flood_start_bytes = done_bytes(2);
+    start_flood(2, 4, 2, 32, 512);
+    repeat (flood_cycles) @(negedge env.host_vif.clk);
+    warmup_bytes = done_bytes(2) - flood_start_bytes;
+    clear_fetch_log();
+    reads_start_cycle = tb_cycle;
+    reads_bytes = done_bytes(2);
+    timed_reads(reads, chunks, latency);
+    reads_cycles = tb_cycle - reads_start_cycle;
+    reads_bytes = done_bytes(2) - reads_bytes;
+    flooded = percentile99(latency);
+    sqe_latencies(sqe_latency);
+    sqe_flooded = percentile99(sqe_latency);
+    flood_stop = 1;
+    env.host_axi.log_fetches = 0;
+    clear_fetch_log();
+
+    growth = (real'(flooded) - real'(alone)) / real'(alone);
+    $display("perf: host reads %s", host_reads());
+    $display(
+        "perf: read p99 %0d cycles alone, %0d cycles under the flood (%0.1f%% growth, %0d reads each)",
+        alone, flooded, 100.0 * growth, reads);
+    $display("perf: submission to SQE arrival p99 %0d cycles alone, %0d cycles under the flood",
+             sqe_alone, sqe_flooded);
+    $display(
+        "perf: flood %0.2f bytes per cycle over its first %0d cycles, %0.2f bytes per cycle during the flooded reads (%0d writes in %0d cycles)",
+        real'(warmup_bytes) / real'(flood_cycles), flood_cycles,
+        real'(reads_bytes) / real'(reads_cycles), reads_bytes / 4096, reads_cycles);
     if (growth > LatencyGrowthLimit) begin
       failures++;
       $error("test: read p99 grew %0.1f%%, target at most 25%%", 100.0 * growth);

@@ -64,12 +64,16 @@ class cbg_top_tests;
       "perf_fairness": perf_fairness(0);
       "perf_fairness_domains": perf_fairness(1);
       "perf_read_isolation": perf_read_isolation();
+      "perf_read_isolation_in_order": perf_read_isolation_in_order();
+      "aw_hold_host": aw_hold_host();
+      "aw_hold_dram": aw_hold_dram();
       default: begin
         bit found;
         run_error_test(name, found);
         if (!found) run_qos_test(name, found);
         if (!found) run_ct_test(name, found);
         if (!found) run_sgl_test(name, found);
+        if (!found) run_port_test(name, found);
         if (!found) $fatal(1, "test: unknown test %s", name);
       end
     endcase
@@ -515,4 +519,6 @@ class cbg_top_tests;
   `include "cbg_top_qos_tests.svh"
   `include "cbg_top_ct_tests.svh"
   `include "cbg_top_sgl_tests.svh"
+  `include "cbg_top_slave_tests.svh"
+  `include "cbg_top_port_tests.svh"
 endclass
