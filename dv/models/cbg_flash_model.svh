@@ -43,6 +43,7 @@ class cbg_flash_model;
   bit written[longint unsigned];
   int unsigned failures_left[string];
   int unsigned attempts_seen[string];
+  bit recovering[string];
   cbg_flash_fault faults[$];
 
   bit in_reset = 1;
@@ -115,6 +116,13 @@ class cbg_flash_model;
   function bit inject(cbg_flash_cmd command);
     string key = $sformatf("%0d/%0d", command.op, command.block);
     cbg_flash_fault fault;
+
+    // The retry after a recovered run succeeds, so that a new run never
+    // starts on a retry and its attempts keep counting the command's own
+    if (recovering.exists(key)) begin
+      recovering.delete(key);
+      return 0;
+    end
     if (!failures_left.exists(key) && rng.chance(media_error_percent)) begin
       int unsigned total = attempts_weight[0] + attempts_weight[1] + attempts_weight[2];
       int unsigned draw = rng.range(0, total - 1);
@@ -132,6 +140,7 @@ class cbg_flash_model;
         read_block_line(command.block, 0);
     faults.push_back(fault);
     if (fault.attempt == failures_left[key]) begin
+      if (fault.attempt < 3) recovering[key] = 1;
       failures_left.delete(key);
       attempts_seen.delete(key);
     end
