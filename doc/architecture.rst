@@ -104,7 +104,7 @@ in the document "LZ4 compression farm".
 Shared blocks (FIFOs, skid buffers, arbiters, RAM wrappers and the host AXI
 mux) are in ``rtl/common``. The host AXI mux joins the DMA unit and the fetch
 and completion units on the host port. It lets the DMA unit's reads hold at
-most ``HostReadBeats`` beats outstanding (96), because a host that answers
+most ``HostReadBeats`` beats outstanding (128), because a host that answers
 reads in order would otherwise make an SQE fetch wait behind up to 4,096
 data beats. Every unit takes the configuration struct
 ``cbg_cfg_t`` and its message structs as parameters from ``cbg_pkg``. The full

@@ -97,15 +97,15 @@ list and data reads and to data writes, IDs 128 to 255 to SQE fetches and CQE
 writes. Read data of different IDs may be interleaved by the host. An error
 response (SLVERR or DECERR) is handled as described in `Errors`_.
 
-PRP list, SGL list and data reads (IDs 0 to 127) have at most 96 beats
+PRP list, SGL list and data reads (IDs 0 to 127) have at most 128 beats
 outstanding at any time (``HostReadBeats`` in the configuration), counted
 from the cycle their address is taken until each beat is taken. SQE fetches
 are not counted. A host that answers reads in the order it took them
-therefore returns at most 96 data beats ahead of any SQE fetch. The bound
-also limits the data rate. A 4 KiB read of 64 beats can start only once 32
-beats of the one before it are back, so with an in-order host of read
-latency L one such read completes about every L + 32 cycles, and unique
-writes fall below 21 bytes per cycle once L passes about 160 cycles.
+therefore returns at most 128 data beats ahead of any SQE fetch. The bound
+also limits the data rate. At most two 4 KiB reads of 64 beats are
+outstanding, so with an in-order host of read latency L two such reads
+complete about every L + 64 cycles, and unique writes fall below 21 bytes
+per cycle once L passes about 320 cycles.
 
 The block never waits for AWREADY before it asserts WVALID, and the W beats
 of a burst may reach the host ahead of its AW. A host may therefore hold
