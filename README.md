@@ -110,6 +110,9 @@ each was measured on.
   host ports a write's data may be taken before its address, so the slaves may
   hold AWREADY until they see write data, even only together with the first
   beat of that address's own burst.
+- PRP list, SGL list and data reads keep at most 128 beats outstanding at the
+  host, so a host that answers reads in order returns at most that many data
+  beats ahead of an SQE fetch.
 
 ## Build and test
 
@@ -177,7 +180,7 @@ target that produced it. Requirements' targets are shown as given there.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | 23.24 bytes per cycle (simulator), 23.30 (Verilator) | `make test`, top `perf_unique_writes` |
+| Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | 23.26 bytes per cycle (simulator), 23.27 (Verilator), on 0161160 | `make test`, top `perf_unique_writes` |
 | Unique 4 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.28 and 23.24 (simulator), 23.27 and 23.28 (Verilator), with SGL1 a Data Block and a Last Segment of two Data Blocks | `make test`, top `perf_unique_writes_sgl` |
 | Unique 32 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.27 and 23.24 (simulator), 23.27 and 23.25 (Verilator), with SGL1 a Last Segment of eight Data Blocks and a chain of four segments of two | `make test`, top `perf_unique_writes_sgl_32k` |
 | 99th-percentile 4 KiB read latency at depth 4 through SGL, against PRP | | 629 against 645 cycles (simulator), 625 against 627 (Verilator) | `make test`, top `perf_unique_writes_sgl` |
@@ -186,31 +189,35 @@ target that produced it. Requirements' targets are shown as given there.
 | Splitting of 64 SGL writes of 32 KiB on one namespace, SGL1 a Last Segment of two Data Blocks, list reads at 40 cycles | at least 0.2 tasks per cycle (one command per list round trip gives at most 0.11) | 0.235 and 0.228 tasks per cycle (Verilator), 0.237 and 0.232 (simulator), seeds 1 and 2 | `make test`, `prp_dma_sgl` `sgl_prefetch` |
 | Another namespace's task beside 30 queued DmaToHost, DmaZeroHost or DmaToBuffer tasks of one namespace | one task of each other namespace and three on their way | started after 0, 0 and 1 of the 30 (both simulators), the DmaToHost 40 cycles after it was queued | `make test`, `prp_dma` `ns_writes`, `ns_zero`, `ns_reads` |
 | Four saturating namespaces weighted 8:4:2:1, share over 100,000 cycles | each within 5% of its share | worst 0.2% off in one and in four domains (simulator); 1.0% in one domain and 1.1% in four (Verilator) | `make test`, top `perf_fairness`, `perf_fairness_domains` |
-| 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | With a host that answers each read burst 20 to 120 cycles after taking its address (drawn per burst) and sends each beat from a random one of the due bursts, so that reads of different IDs return out of order: 628 to 665 cycles, +5.9% (simulator); 639 to 668 cycles, +4.5% (Verilator) | `make test`, top `perf_read_isolation` |
+| 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | With a host that answers each read burst 20 to 120 cycles after taking its address (drawn per burst) and sends each beat from a random one of the due bursts, so that reads of different IDs return out of order: 632 to 706 cycles, +11.7% (simulator); 669 to 702 cycles, +4.9% (Verilator), on 0161160 | `make test`, top `perf_read_isolation` |
+| The same with a host that answers reads in the order it took them, one beat a cycle | grows at most 25% | Reader alone 150 reads, then 150 beside a flood on four SQs at depth 32 that has run 25,000 cycles, flash commands 60 cycles: reads and write responses at 100 cycles, 747 cycles alone, +11.1% on seeds 1 and 2 (simulator), +8.4% and +6.3% (Verilator); both at 40 cycles, 528 to 628 cycles, +18.9% (simulator), and 528 to 619, +17.2% (Verilator); reads alone at 100 cycles with write responses at 20 to 120, 736 to 826, +12.2% (simulator), and 704 to 781, +10.9% (Verilator); reads alone at 40 cycles, 626 to 710, +13.4% (simulator), and 672 to 683, +1.6% (Verilator); the one-SQ flood of `perf_read_isolation` with reads and write responses at 100 cycles, 626 to 711 cycles, +13.6% (simulator), and 626 to 720, +15.0% (Verilator); all on 0161160 | `make test`, top `perf_read_isolation_in_order` and `perf_read_isolation` seed 55 |
 | Constant-time mode, mean latency from submission to CQE of duplicate against unique 4 KiB writes, which take turns at 16 commands in flight (320 measured after 96) while another domain writes unique chunks at depth 16, flash latency 50 to 400 cycles | under 2% apart | 5,702.7 and 5,672.4 cycles, 0.54% apart (simulator); 5,677.6 and 5,659.8, 0.32% (Verilator) | `make test`, top `perf_constant_time` |
 | Constant-time mode in verify mode, where duplicates are the slower class and unique chunks are held, mean latency from submission to CQE of duplicate against unique 4 KiB writes, which take turns at 16 commands in flight (320 measured after 256) while another domain reads from flash at depth 40, flash latency 50 to 400 cycles | under 2% apart | 7,229.2 and 7,251.9 cycles, 0.31% apart (simulator); 7,240.9 and 7,275.8 cycles, 0.48% apart (Verilator) | `make test`, top `perf_constant_time_verify` |
 | Constant-time mode, mean latency from submission to CQE of duplicate against unique writes of 2 to 8 chunks, in pairs of equal size at 3 commands in flight with no other traffic (80 pairs measured after 12), flash latency 50 to 400 cycles | under 2% apart | 5,469.1 and 5,502.6 cycles, 0.61% apart (simulator); 5,471.3 and 5,511.7 cycles, 0.73% apart (Verilator) | `make test`, top `perf_constant_time_multi` |
 | Constant-time mode, mean latency from submission to CQE of a guessed write of content that another tenant of the domain holds against one that it does not (half of those held by another domain, half new), on four queues at up to 8 commands in flight, where each guess follows one new content written to two LBAs at once, so that one of the two waits for the other (40 rounds per queue measured after 8), flash latency 50 to 400 cycles | under 2% apart | 5,232.6 and 5,299.0 cycles, 1.25% apart (simulator); 5,246.5 and 5,277.9, 0.59% (Verilator) | `make test`, top `ct_waited_guess` |
-| Another domain's latency from submission to CQE, 800 single-chunk reads and unique writes in turn at depth 8, started 16,000 cycles after a constant-time domain with far-apart means (unique seed 256 and duplicate seed 120,000 cycles, share 24) began to flood unique 8-chunk writes at depth 64, flash latency 1 cycle | mean and 99th percentile at most 5% above the run with the mode off | mean 4,284 against 4,297 cycles, 99th percentile 8,528 against 8,461 (+0.8%) in both simulators; 2,568 early releases counted in each | `make test`, top `ct_isolation` |
+| Another domain's latency from submission to CQE, 800 single-chunk reads and unique writes in turn at depth 8, started 16,000 cycles after a constant-time domain with far-apart means (unique seed 256 and duplicate seed 120,000 cycles, share 24) began to flood unique 8-chunk writes at depth 64, flash latency 1 cycle | mean and 99th percentile at most 5% above the run with the mode off | on 0161160, mean 3,527.2 against 3,552.4 cycles and 99th percentile 9,698 against 10,159 (simulator), mean 3,527.4 against 3,558.9 and the same percentiles (Verilator); 2,152 early releases counted in the simulator's run | `make test`, top `ct_isolation` |
 | SHA farm, 24 engines busy | | 4,225 cycles per chunk per engine, 23.27 bytes per cycle | `make test`, `sha_farm` `back_to_back` |
 | Host read stream into chunk buffers, 48 Writes of 32 KiB | | 63.1 bytes per cycle | `make test`, `prp_dma` `throughput` |
 | Host write stream from chunk buffers, 48 Reads of 32 KiB | | 63.0 bytes per cycle | `make test`, `prp_dma` `throughput` |
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
 | LZ4 unit, 24 engines busy on incompressible chunks | 23 bytes per cycle (the plan's budget) | 57.5 bytes per cycle, all answered raw; compressed sizes equal to `LZ4_compress_default`'s on repeated and periodic chunks and about 6% larger on text-like ones (ratio 1.82 against 1.93), every result decoded by `LZ4_decompress_safe` | `make test`, `lz4` `throughput`, `kinds` |
-| Line and branch coverage of the RTL | 90% | 99.5% of lines (7,057 of 7,092), 98.7% of branches (2,691 of 2,726), the LZ4 unit at 96.6% and 93.4%, all 8 test-plan cover points hit, from the 526 passing Verilator runs of the two-core `.ci/run` of 3e47677 (the target failed there only because `wrr_urgent` failed, now a known failure) | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.5% of lines (7,057 of 7,092), 98.7% of branches (2,691 of 2,726), the LZ4 unit at 96.6% and 93.4%, all 8 test-plan cover points hit, from the 526 passing Verilator runs of the two-core `.ci/run` of 3e47677 (the target failed there only because `wrr_urgent` failed, now a known failure) ; the eight-core run of bf021ab merged its 545 passing Verilator runs to 99.5% of lines (7,045 of 7,080) and 98.7% of branches (2,682 of 2,716), all 8 cover points hit | `make coverage` |
 | Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | release: 1.44 million cells, 321,211 flops, 405 macros, 726,929 square micrometres, layout estimate met by 49 ps; with SGL (3ac5a10): 1.61 million cells, 361,265 flops, 438 macros, 760,829 square micrometres, met by 45 ps; after the later SGL work (94c3bac): 1.67 million cells, 373,503 flops, 457 macros, 773,248 square micrometres, met by 23 ps | `make synth-full` |
-| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst`; after the later SGL work, `prp_dma` and `qos` (3e47677) and `sha_farm` and the LZ4 unit on its own (94c3bac) were laid out again and pass every check (least setup slack +105 ps in `prp_dma`, least hold slack +12 ps at BC in `qos`, `sha_farm` and `lz4`), and the other eight units were not rerun | `make pnr` |
-| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset, and on 1,193,901 cells of 3e47677 with the testbench of 1e03be5, which expects the layout configuration's build register | `make pnr` |
+| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst`; after the later SGL work, `prp_dma` and `qos` (3e47677) and `sha_farm` and the LZ4 unit on its own (94c3bac) were laid out again and pass every check (least setup slack +105 ps in `prp_dma`, least hold slack +12 ps at BC in `qos`, `sha_farm` and `lz4`), and the other eight units were not rerun; after the port fixes, `cq_post`, `qos` and the LZ4 unit (5a1b5ed) were laid out again and pass every check (least setup slack +399 ps in `qos`, least hold slack +11 ps at BC in `cq_post`), and the other eight units were not rerun | `make pnr` |
+| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset, and on 1,193,901 cells of 3e47677 with the testbench of 1e03be5, which expects the layout configuration's build register, and on 1,190,989 cells of 0161160 with the host read limit | `make pnr` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the models were not run again for this release, whose changes lie outside the protocol; the extent store's message model, run ahead of its RTL, passes its eleven runs (the largest 2.3 million states in 100 s) and each of its four runs with a rule removed finds its counterexample | `make model` |
 | Formal proofs | | 8 of 8 pass in 50 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
-| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two), and a share for later RTL | 42 rows (29 of the release's draws, since M15's line left the write engine, 5 over the SGL blocks, since M43's line left the walker, 4 over the namespace queues, the range-list move and the walker's list reads, M52 among them in place of M43, and 4 over the LZ4 unit): 40 killed and 2 waived, M11 with its equivalence proof and M38 with a proof that no longer passes (see the known issues); the whole table ran on bf14200 (39 killed, M43 line-gone, 2 waived) and M52 alone on 25abd37 (killed) | `make mutants` |
-| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 98.5 minutes pinned to two cores with taskset on a clean clone of 3e47677, nothing else on those cores (lint 26 s, test 5,682 s, elab 3 s, coverage 8 s, formal 50 s, mutants 145 s), against 70 minutes before SGL; `make test` and `make coverage` failed there only on `wrr_urgent`, and `make mutants` on M47 (which named a test that never queues a prefetch, since changed) and M43 (line gone, since retired); the CI run that landed the release revision took 1,505 s on eight cores, and one of 2dae88f with SGL 40 minutes on eight cores beside a layout call | `.ci/run` |
+| Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two), and a share for later RTL | 42 rows (29 of the release's draws, since M15's line left the write engine, 5 over the SGL blocks, since M43's line left the walker, 4 over the namespace queues, the range-list move and the walker's list reads, M52 among them in place of M43, and 4 over the LZ4 unit): 40 killed and 2 waived, M11 with its equivalence proof and M38 with a proof that no longer passes (see the known issues); the whole table ran on bf14200 (39 killed, M43 line-gone, 2 waived) and M52 alone on 25abd37 (killed) ; the whole table ran again on bf021ab: 40 killed and 2 waived | `make mutants` |
+| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 98.5 minutes pinned to two cores with taskset on a clean clone of 3e47677, nothing else on those cores (lint 26 s, test 5,682 s, elab 3 s, coverage 8 s, formal 50 s, mutants 145 s), against 70 minutes before SGL; `make test` and `make coverage` failed there only on `wrr_urgent`, and `make mutants` on M47 (which named a test that never queues a prefetch, since changed) and M43 (line gone, since retired); the CI run that landed the release revision took 1,505 s on eight cores, and one of 2dae88f with SGL 40 minutes on eight cores beside a layout call; an eight-core run of bf021ab on a clean clone took about 19 minutes (lint 11 s, test 1,033 s, elab 1 s, coverage 6 s, formal 12 s, mutants 27 s) and failed only on `ct_isolation`, with the host read bound then at 96 beats, and therefore in `make coverage` | `.ci/run` |
 
-The performance, coverage and CI figures come from the two-core `.ci/run` of
-revision 3e47677 on a clean clone, in both simulators with the seeds of
-`dv/top/tests.txt`. Its RTL differs from this revision's only in the SHA and
-LZ4 farms' shared read port, and the new SHA farm RTL was proved equal to a
-netlist of the old one. `make test` fails if a target is missed in either simulator. The
+The rows that name revision 0161160 were measured there, in both simulators
+with the seeds of `dv/top/tests.txt`, after the host read bound. The other
+performance, coverage and CI figures come from the two-core `.ci/run` of
+revision 3e47677 on a clean clone, whose RTL differs from this revision's in
+the SHA and LZ4 farms' shared read port (the new SHA farm RTL was proved
+equal to a netlist of the old one) and in the fixes of the completion
+unit's queue table and statistics and the host read bound, which shift
+their timing by a few cycles. `make test` fails if a target is missed in either simulator. The
 LZ4 figures come from that run's unit tests. Synthesis and layout of the
 release ran on revision 3ba62a2, those with SGL on revision 3ac5a10, and the
 later ones on the revisions that `syn/README.rst` gives.
@@ -289,8 +296,29 @@ Features not built, failing tests and open checks:
   earlier burst as the data that releases an address. The strict mode
   `aw_with_own_w` waits for the address's own first beat and runs on both
   ports in five mixed-traffic lines, in Verilator only.
+- The flash model keys its runs of media errors by operation and block, so
+  two commands of one operation on one block in flight together share one
+  run, and its record of which command failed after its retries can then
+  be wrong. A retry after a recovered run now always succeeds in the model,
+  so a run never starts on a retry.
+- The in-order read-isolation test uses its host's fixed latency for write
+  responses as well, except on two of its lines. Its reader's 99th
+  percentile alone (747 cycles at 100 cycles of latency) is higher than in a
+  run where only reads are fixed (704 to 736), so the growth it reports is
+  smaller than such a host would show with faster write responses.
+- The bucket test `bucket_rate_change` takes the byte bucket below zero
+  with a 32 KiB write, because 24 writes of 4 KiB did not take it below
+  zero in this testbench.
 
 Design limits:
+- The bound of 128 outstanding host read beats that keeps SQE fetches from
+  waiting behind data also limits the data rate with a host that answers
+  reads in order. At most two 4 KiB reads are outstanding, so by that
+  reasoning (not measured) unique writes fall below 21 bytes per cycle once
+  such a host's read latency passes about 320 cycles. With the bound at 96
+  in a trial, `ct_isolation` missed its 5% bound on the other domain's 99th
+  percentile (17,785 against 16,756 cycles), so a lower bound is not
+  offered.
 - A Dataset Management command over SGL holds one chunk buffer of its
   namespace from the head of its queue until its last range is used. Its
   move gives the buffer back and tries again when the namespace's buffer
