@@ -296,6 +296,15 @@ Features not built, failing tests and open checks:
   earlier burst as the data that releases an address. The strict mode
   `aw_with_own_w` waits for the address's own first beat and runs on both
   ports in five mixed-traffic lines, in Verilator only.
+- The read-isolation target with an in-order host is met on every line of
+  the test list, but a probe on seeds 1 to 8 found `perf_read_isolation_in_order`
+  at 40 cycles of latency growing 27.1% on seed 8 (Verilator), past the 25%.
+  The host read bound is kept in the host mux alone, so a data read that does
+  not fit stays offered in the DMA unit's read address arbiter and holds the
+  PRP list reads behind it, which stalls the resolver for every namespace.
+  Offering only reads that fit in the room left, which changes `cbg_prp_dma`
+  and needs its layout again, met the target on all 16 probe runs with a
+  bound of 96 beats (worst 24.4%) and is not built.
 - The flash model keys its runs of media errors by operation and block, so
   two commands of one operation on one block in flight together share one
   run, and its record of which command failed after its retries can then
