@@ -93,6 +93,7 @@ module cbg_formal_axi_mux #(
         .client_r_valid (client_r_valid),
         .client_r_ready (client_r_ready[form]),
         .client_r       (client_r),
+        .client_ar_room (),
         .client_aw_valid(client_aw_valid[form]),
         .client_aw_ready(client_aw_ready),
         .client_aw      (client_aw),

@@ -343,9 +343,15 @@ module cbg_top
   logic fetch_r_ready;
   haxi_r_t fetch_r;
 
+  // The lowest read bound holds one whole 4 KiB burst, and the bound runs
+  // this many beats above the host's measured read latency
+  localparam int unsigned HostBurstBeats = 4096 / LineBytes;
+  localparam int unsigned HostReadSlack = 32;
+
   logic dma_ar_valid;
   logic dma_ar_ready;
   haxi_ar_t dma_ar;
+  logic [$clog2(Cfg.HostReadBeats+1)-1:0] dma_ar_room;
   logic dma_r_valid;
   logic dma_r_ready;
   haxi_r_t dma_r;
@@ -604,6 +610,7 @@ module cbg_top
       .host_ar_valid(dma_ar_valid),
       .host_ar_ready(dma_ar_ready),
       .host_ar(dma_ar),
+      .host_ar_room(dma_ar_room),
       .host_r_valid(dma_r_valid),
       .host_r_ready(dma_r_ready),
       .host_r(dma_r),
@@ -1030,7 +1037,9 @@ module cbg_top
       .aw_t         (haxi_aw_t),
       .w_t          (haxi_w_t),
       .b_t          (haxi_b_t),
-      .ReadBeatLimit(Cfg.HostReadBeats)
+      .ReadBeatLimit(Cfg.HostReadBeats),
+      .ReadBeatFloor(HostBurstBeats),
+      .ReadBeatSlack(HostReadSlack)
   ) u_host_axi_mux (
       .clk(clk),
       .rst_n(rst_n),
@@ -1040,6 +1049,7 @@ module cbg_top
       .client_r_valid(mux_r_valid),
       .client_r_ready(mux_r_ready),
       .client_r(mux_r),
+      .client_ar_room(dma_ar_room),
       .client_aw_valid(mux_aw_valid),
       .client_aw_ready(mux_aw_ready),
       .client_aw(mux_aw),

@@ -4,9 +4,11 @@
 // records the granted AWs, and W beats follow it without waiting for the
 // host's AWREADY. With HostRegs every host-side channel passes through a skid
 // buffer, and without them an AW is recorded on the first cycle it is offered,
-// so its W beats may leave before it. ReadBeatLimit, when not 0, bounds the
-// read beats that client 0 has outstanding, because a host that returns reads
-// in order makes client 1 wait for every beat requested ahead of it.
+// so its W beats may leave before it. ReadBeatLimit, when not 0, enables a
+// bound on the read beats that client 0 has outstanding, because a host that
+// returns reads in order makes client 1 wait for every beat requested ahead
+// of it. The bound follows the host's read latency up to ReadBeatLimit, and
+// the room left is given to client 0, so that it offers only reads that fit.
 module cbg_host_axi_mux #(
     parameter type ar_t = cbg_pkg::haxi_ar_t,
     parameter type r_t = cbg_pkg::haxi_r_t,
@@ -16,18 +18,25 @@ module cbg_host_axi_mux #(
     parameter int unsigned WriteOrderDepth = 8,
     parameter bit HostRegs = 1'b1,
     parameter int unsigned ReadBeatLimit = 0,
-    localparam int unsigned Clients = 2
+    parameter int unsigned ReadBeatFloor = 64,
+    parameter int unsigned ReadBeatSlack = 32,
+    localparam int unsigned Clients = 2,
+    localparam int unsigned AxiBurstBeats = 256,
+    localparam int unsigned ReadRoomWidth = $clog2(
+        ((ReadBeatLimit != 0) ? ReadBeatLimit : AxiBurstBeats) + 1
+    )
 ) (
     input logic clk,
     input logic rst_n,
 
     // Read clients
-    input  logic [Clients-1:0] client_ar_valid,
-    output logic [Clients-1:0] client_ar_ready,
-    input  ar_t                client_ar      [Clients],
-    output logic [Clients-1:0] client_r_valid,
-    input  logic [Clients-1:0] client_r_ready,
-    output r_t                 client_r,
+    input  logic [      Clients-1:0] client_ar_valid,
+    output logic [      Clients-1:0] client_ar_ready,
+    input  ar_t                      client_ar      [Clients],
+    output logic [      Clients-1:0] client_r_valid,
+    input  logic [      Clients-1:0] client_r_ready,
+    output r_t                       client_r,
+    output logic [ReadRoomWidth-1:0] client_ar_room,
 
     // Write clients
     input  logic [Clients-1:0] client_aw_valid,
@@ -103,30 +112,53 @@ module cbg_host_axi_mux #(
   client_t                                 r_client;
   client_t                                 b_client;
 
+  // Host R and B after the port opens
+  logic                                    active;
+  logic                                    host_r_open_valid;
+  logic                                    host_r_open_ready;
+  logic                                    host_b_open_valid;
+  logic                                    host_b_open_ready;
+
   // Client 0 read beat bound
   if (ReadBeatLimit != 0) begin : g_read_limit
-    localparam int unsigned RoomWidth = $clog2(ReadBeatLimit + 1);
+    logic read_fits;
+    logic read_taken;
+    logic read_waiting;
+    logic read_beat_back;
+    logic pin_ar_fire;
+    logic pin_r_fire;
+    logic pin_r_taken;
 
-    logic [RoomWidth-1:0] read_room;
-    logic                 read_fits;
-    logic                 read_taken;
-    logic                 read_beat_back;
-
-    // The room is kept rather than the count, so that a request is held on a
-    // compare alone. It only shrinks when client 0's own AR is taken, so a
-    // request that fits stays eligible until then.
-    assign read_fits = 32'(client_ar[0].len) < 32'(read_room);
+    // The room only shrinks when client 0's own AR is taken, so a request
+    // that fits stays eligible until then
+    assign read_fits = 32'(client_ar[0].len) < 32'(client_ar_room);
     assign read_taken = client_ar_valid[0] && client_ar_ready[0];
+    assign read_waiting = ar_request[0] && !client_ar_ready[0];
     assign read_beat_back = r_valid && r_ready && r_client == client_t'(0);
+    assign pin_ar_fire = host_ar_valid && host_ar_ready && host_ar.id[ClientBit] == 1'b0;
+    assign pin_r_taken = host_r_open_valid && host_r_open_ready;
+    assign pin_r_fire = pin_r_taken && host_r.id[ClientBit] == 1'b0;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_room <= RoomWidth'(ReadBeatLimit);
-      end else if (read_taken || read_beat_back) begin
-        read_room <= RoomWidth'(32'(read_room) - (read_taken ? 32'(client_ar[0].len) + 1 : 0) +
-                                32'(read_beat_back));
-      end
-    end
+    cbg_host_read_bound #(
+        .IdWidth(ClientBit),
+        .Limit  (ReadBeatLimit),
+        .Floor  (ReadBeatFloor),
+        .Slack  (ReadBeatSlack)
+    ) u_read_bound (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .read_taken  (read_taken),
+        .read_len    (client_ar[0].len),
+        .read_waiting(read_waiting),
+        .beat_back   (read_beat_back),
+        .room        (client_ar_room),
+        .pin_ar_fire (pin_ar_fire),
+        .pin_ar_id   (host_ar.id[ClientBit-1:0]),
+        .pin_r_fire  (pin_r_fire),
+        .pin_r_id    (host_r.id[ClientBit-1:0]),
+        .pin_r_last  (host_r.last),
+        .pin_r_any   (pin_r_taken)
+    );
 
     always_comb begin
       ar_request = client_ar_valid;
@@ -134,6 +166,7 @@ module cbg_host_axi_mux #(
     end
   end else begin : g_read_open
     assign ar_request = client_ar_valid;
+    assign client_ar_room = ReadRoomWidth'(AxiBurstBeats);
   end
 
   // Read request arbitration
@@ -249,12 +282,6 @@ module cbg_host_axi_mux #(
 
   // The host's R and B channels open one cycle after reset, so that no
   // response is taken while the mux is in reset
-  logic active;
-  logic host_r_open_valid;
-  logic host_r_open_ready;
-  logic host_b_open_valid;
-  logic host_b_open_ready;
-
   cbg_port_open u_active (
       .clk  (clk),
       .rst_n(rst_n),
@@ -413,17 +440,8 @@ module cbg_host_axi_mux #(
   // Client 0 read beat bound
   if (ReadBeatLimit != 0) begin : g_read_limit_checks
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(g_read_limit.read_room) <= ReadBeatLimit)
-    else $error("client 0 read beats below zero");
-    assert property (@(posedge clk) disable iff (!rst_n)
-        g_read_limit.read_taken |-> 32'(client_ar[0].len) < 32'(g_read_limit.read_room))
-    else $error("client 0 read beats past their limit");
-    assert property (@(posedge clk) disable iff (!rst_n)
-        g_read_limit.read_beat_back |-> 32'(g_read_limit.read_room) < ReadBeatLimit)
-    else $error("client 0 read beat with none outstanding");
-    assert property (@(posedge clk) disable iff (!rst_n)
-        client_ar_valid[0] |-> 32'(client_ar[0].len) < ReadBeatLimit)
-    else $error("client 0 burst longer than its beat limit");
+        client_ar_valid[0] |-> 32'(client_ar[0].len) < ReadBeatFloor)
+    else $error("client 0 burst longer than the lowest read bound");
     assert property (@(posedge clk) disable iff (!rst_n)
         ar_request[0] && !client_ar_ready[0] |=> ar_request[0])
     else $error("client 0 read lost its room before it was taken");

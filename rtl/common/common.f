@@ -9,4 +9,5 @@ rtl/common/cbg_skid.sv
 rtl/common/cbg_rr_arb.sv
 rtl/common/cbg_engine_line_read.sv
 rtl/common/cbg_op_slots.sv
+rtl/common/cbg_host_read_bound.sv
 rtl/common/cbg_host_axi_mux.sv

@@ -65,6 +65,7 @@ module cbg_prp_dma
     output logic host_ar_valid,
     input logic host_ar_ready,
     output haxi_ar_t host_ar,
+    input logic [$clog2(Cfg.HostReadBeats+1)-1:0] host_ar_room,
     input logic host_r_valid,
     output logic host_r_ready,
     input haxi_r_t host_r,
@@ -138,6 +139,7 @@ module cbg_prp_dma
   // Read address sources: task reads, list entries, range lists, and with
   // SGL the walker, the SGL resolver and SGL task reads
   logic            [            Sources-1:0] ar_req;
+  logic            [            Sources-1:0] ar_fit;
   logic            [            Sources-1:0] ar_gnt;
   logic                                      ar_gnt_valid;
   // Sources are selected by the one-hot grant
@@ -630,12 +632,21 @@ module cbg_prp_dma
   assign ar_source[1] = list_ar;
   assign ar_source[2] = range_ar;
 
+  // A read is offered only once its beats fit in the room that the host port
+  // has left. A read held there would keep the port from every other source,
+  // and list reads stall the resolver for all namespaces.
+  always_comb begin
+    for (int source = 0; source < int'(Sources); source++) begin
+      ar_fit[source] = ar_req[source] && 32'(ar_source[source].len) < 32'(host_ar_room);
+    end
+  end
+
   cbg_rr_arb #(
       .Requesters(Sources)
   ) u_ar_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (ar_req),
+      .req      (ar_fit),
       .hold     (1'b0),
       .accept   (host_ar_ready),
       .gnt_valid(ar_gnt_valid),
@@ -725,6 +736,12 @@ module cbg_prp_dma
       host_ar
   ))
   else $error("read address changed before it was accepted");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_ar_valid |-> 32'(host_ar.len) < 32'(host_ar_room))
+  else $error("read address offered past the host read room");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_ar_valid |-> 32'(host_ar.len) < Cfg.HostReadBeats)
+  else $error("read longer than the host read room can hold");
   assert property (@(posedge clk) disable iff (!rst_n)
       host_r_valid && !to_data && !to_sgl_data |-> host_r_ready)
   else $error("list read data stalled");

@@ -346,6 +346,7 @@ module tb_formal_sva;
       .client_r_valid (mux_r_valid),
       .client_r_ready (2'b11),
       .client_r       (mux_r),
+      .client_ar_room (),
       .client_aw_valid(mux_aw_valid),
       .client_aw_ready(mux_aw_ready),
       .client_aw      (mux_aw),
