@@ -38,10 +38,12 @@ class cbg_host_axi;
   // Reads answered in the order their addresses were taken, each burst whole
   // (+host_read_order=in_order). +host_latency=N fixes the latency of reads
   // and write responses at N cycles, and +host_read_latency=N that of reads
-  // alone.
+  // alone. Either also takes a range, MIN:MAX, from which each burst draws
+  // its own latency.
   bit in_order;
-  bit read_latency_fixed;
-  int unsigned read_latency;
+  bit read_latency_set;
+  int unsigned read_latency_min;
+  int unsigned read_latency_max;
 
   // Cycles AWREADY stays low once an address is offered (+host_aw_hold=N).
   // W beats are still taken meanwhile.
@@ -111,7 +113,9 @@ class cbg_host_axi;
 
   function new(virtual cbg_haxi_if vif, cbg_host_mem mem, cbg_rng rng);
     string read_order;
-    int unsigned latency;
+    string latency;
+    int unsigned low;
+    int unsigned high;
     this.vif = vif;
     this.mem = mem;
     this.rng = rng;
@@ -121,8 +125,14 @@ class cbg_host_axi;
     ar_hold = new("host AR");
     msix_hold = new("MSI-X");
     if ($value$plusargs("host_read_order=%s", read_order)) set_read_order(read_order);
-    if ($value$plusargs("host_latency=%d", latency)) set_latency(latency);
-    if ($value$plusargs("host_read_latency=%d", latency)) set_read_latency(latency);
+    if ($value$plusargs("host_latency=%s", latency)) begin
+      parse_latency("host_latency", latency, low, high);
+      set_latency_range(low, high);
+    end
+    if ($value$plusargs("host_read_latency=%s", latency)) begin
+      parse_latency("host_read_latency", latency, low, high);
+      set_read_latency_range(low, high);
+    end
     void'($value$plusargs("host_aw_hold=%d", aw_delay));
   endfunction
 
@@ -134,15 +144,45 @@ class cbg_host_axi;
     endcase
   endfunction
 
+  // N or MIN:MAX, in cycles
+  function void parse_latency(string knob, string text, output int unsigned low,
+                              output int unsigned high);
+    int colon = -1;
+    bit digits = text.len() > 0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte character = text[i];
+      if (character == ":" && colon < 0 && i > 0 && i < text.len() - 1) colon = i;
+      else if (character < "0" || character > "9") digits = 0;
+    end
+    if (!digits) $fatal(1, "host AXI: +%s=%s is not N or MIN:MAX", knob, text);
+    if (colon < 0) begin
+      low  = text.atoi();
+      high = low;
+    end else begin
+      low  = text.substr(0, colon - 1).atoi();
+      high = text.substr(colon + 1, text.len() - 1).atoi();
+    end
+    if (low > high) $fatal(1, "host AXI: +%s=%s has MIN above MAX", knob, text);
+  endfunction
+
   function void set_latency(int unsigned cycles);
-    latency_min = cycles;
-    latency_max = cycles;
-    read_latency_fixed = 0;
+    set_latency_range(cycles, cycles);
+  endfunction
+
+  function void set_latency_range(int unsigned low, int unsigned high);
+    latency_min = low;
+    latency_max = high;
+    read_latency_set = 0;
   endfunction
 
   function void set_read_latency(int unsigned cycles);
-    read_latency_fixed = 1;
-    read_latency = cycles;
+    set_read_latency_range(cycles, cycles);
+  endfunction
+
+  function void set_read_latency_range(int unsigned low, int unsigned high);
+    read_latency_set = 1;
+    read_latency_min = low;
+    read_latency_max = high;
   endfunction
 
   function void reset();
@@ -324,7 +364,8 @@ class cbg_host_axi;
       burst.id = vif.arid;
       burst.addr = vif.araddr;
       burst.len = vif.arlen;
-      burst.due = tb_cycle + (read_latency_fixed ? read_latency : rng.range(latency_min, latency_max));
+      burst.due = tb_cycle + (read_latency_set ? rng.range(read_latency_min, read_latency_max) :
+                              rng.range(latency_min, latency_max));
       burst.issued = tb_cycle;
       burst.error = hits_error(burst.addr, burst.len) ||
           (burst.id inside {[id_error_first : id_error_last]} &&

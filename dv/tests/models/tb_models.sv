@@ -775,6 +775,120 @@ module tb_models;
         latency, queued_total, faults);
   endtask
 
+  // Cycles from each read's address to its first beat, for reads on IDs 20
+  // and up as timed_host_reads issues them
+  function automatic void first_beat_latencies(longint unsigned taken[$], int unsigned ids[$],
+                                               longint unsigned cycles[$],
+                                               output longint unsigned latency[$]);
+    latency.delete();
+    foreach (taken[i]) begin
+      longint unsigned arrival = 0;
+      foreach (ids[beat]) begin
+        if (ids[beat] == 20 + i) begin
+          arrival = cycles[beat];
+          break;
+        end
+      end
+      check(arrival != 0, $sformatf("latency range: read %0d never answered", i));
+      latency.push_back(arrival > taken[i] ? arrival - taken[i] : 0);
+    end
+  endfunction
+
+  // Reads against a host latency range (+host_read_latency=MIN:MAX). Single
+  // beats on 32 IDs, so a beat can wait behind at most 31 others past its
+  // drawn latency. The latencies must lie in the range, spread over at least
+  // half of it, and come back out of address order. The same spread check
+  // against a fixed latency must fail, and in order the range keeps the
+  // address order.
+  task automatic test_host_read_latency_range();
+    longint unsigned page = 64'h0000_0045_0000_0000;
+    int unsigned low = 200;
+    int unsigned high = 600;
+    int unsigned reads = 32;
+    int unsigned parsed_low;
+    int unsigned parsed_high;
+    int unsigned faults;
+    int unsigned queued;
+    longint unsigned addrs[$];
+    int unsigned lens[$];
+    longint unsigned taken[$];
+    int unsigned ids[$];
+    longint unsigned cycles[$];
+    longint unsigned latency[$];
+    longint unsigned sorted[$];
+    longint unsigned fixed_spread;
+    line_t data[$];
+
+    host_axi.parse_latency("host_read_latency", "200:600", parsed_low, parsed_high);
+    check(parsed_low == 200 && parsed_high == 600, $sformatf(
+          "latency range: 200:600 parsed as %0d to %0d", parsed_low, parsed_high));
+    host_axi.parse_latency("host_read_latency", "40", parsed_low, parsed_high);
+    check(parsed_low == 40 && parsed_high == 40, $sformatf(
+          "latency range: 40 parsed as %0d to %0d", parsed_low, parsed_high));
+
+    for (int r = 0; r < reads; r++) begin
+      addrs.push_back(page + 64 * rng.range(0, 63));
+      lens.push_back(0);
+    end
+
+    // Reordered across IDs
+    host_axi.set_read_order("any");
+    host_axi.set_read_latency_range(low, high);
+    timed_host_reads(addrs, lens, taken, ids, cycles, data);
+    first_beat_latencies(taken, ids, cycles, latency);
+    sorted = latency;
+    sorted.sort();
+    check(sorted[0] >= low && sorted[reads-1] <= high + reads - 1, $sformatf(
+          "latency range: first beats after %0d to %0d cycles, expected %0d to %0d",
+          sorted[0],
+          sorted[reads-1],
+          low,
+          high + reads - 1
+          ));
+    check(sorted[reads-1] - sorted[0] >= (high - low) / 2, $sformatf(
+          "latency range: first beats spread over %0d cycles only", sorted[reads-1] - sorted[0]));
+    faults = in_order_faults(taken, lens, ids, cycles, 0, 0, queued);
+    check(faults > 0, "latency range: reads came back in address order");
+    foreach (ids[beat]) begin
+      int unsigned read = ids[beat] - 20;
+      if (read < reads) begin
+        check(data[beat] == mem.read_line(addrs[read] & ~64'd63), $sformatf(
+              "latency range: data of read %0d", read));
+      end
+    end
+    $display(
+        "selftest: host reads at %0d:%0d cycles, first beats after %0d to %0d cycles, %0d beats out of address order",
+        low, high, sorted[0], sorted[reads-1], faults);
+
+    // The spread check against a fixed latency
+    host_axi.set_read_latency(400);
+    timed_host_reads(addrs, lens, taken, ids, cycles, data);
+    first_beat_latencies(taken, ids, cycles, latency);
+    sorted = latency;
+    sorted.sort();
+    fixed_spread = sorted[reads-1] - sorted[0];
+    check(fixed_spread < (high - low) / 2, $sformatf(
+          "latency range: spread check passed a fixed latency (%0d cycles)", fixed_spread));
+
+    // In order over the range
+    host_axi.set_read_order("in_order");
+    host_axi.set_read_latency_range(low, high);
+    timed_host_reads(addrs, lens, taken, ids, cycles, data);
+    first_beat_latencies(taken, ids, cycles, latency);
+    sorted = latency;
+    sorted.sort();
+    faults = in_order_faults(taken, lens, ids, cycles, 0, 0, queued);
+    check(faults == 0, $sformatf("latency range: %0d beats out of order in order", faults));
+    check(sorted[0] >= low && sorted[reads-1] <= high + reads - 1, $sformatf(
+          "latency range: in order, first beats after %0d to %0d cycles", sorted[0], sorted[reads-1]
+          ));
+    $display("selftest: in order at %0d:%0d cycles, first beats after %0d to %0d cycles", low,
+             high, sorted[0], sorted[reads-1]);
+
+    host_axi.set_read_order("any");
+    host_axi.set_latency_range(20, 120);
+  endtask
+
   // Two write bursts to the host whose W beats all go ahead of their
   // addresses, while the model holds AWREADY low for `delay` cycles after
   // each address is offered. The handshakes are read from the model's own
@@ -966,6 +1080,7 @@ module tb_models;
     test_host_in_order();
     test_host_aw_delay();
     test_dram_aw_delay();
+    test_host_read_latency_range();
     if (errors == 0) $display("TEST PASSED");
     else $error("selftest: %0d errors", errors);
     $finish;
