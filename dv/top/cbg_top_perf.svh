@@ -81,38 +81,72 @@
     end
   endtask
 
-  // Unique 4 KiB writes from 8 queues at depth 32 into namespace 1. The
-  // window runs from the completion that ends the warm-up to the one that
-  // ends the window, so it holds exactly `window` completions.
+  // Unique 4 KiB writes from 8 queues at depth 32, each on its own CQ. The
+  // queues feed namespace 1, or with +perf_namespaces=N the namespaces 1 to N,
+  // all in domain 0, with 8/N queues each in SQ order (SQs 1 and 2 feed
+  // namespace 1 when N is 4). The window runs from the completion that ends
+  // the warm-up to the one that ends the window, counted over all the
+  // namespaces, so it holds exactly `window` completions.
   task perf_unique_writes();
+    int unsigned namespaces = 1;
+    int unsigned per_namespace;
+    int unsigned nsids[$];
     longint unsigned warmup = 320;
     longint unsigned window = 384;
     longint unsigned start_cycle;
     longint unsigned cycles;
     real rate;
+    void'($value$plusargs("perf_namespaces=%d", namespaces));
     void'($value$plusargs("perf_warmup=%d", warmup));
     void'($value$plusargs("perf_window=%d", window));
+    if (!(namespaces inside {1, 2, 4, 8})) begin
+      $fatal(1, "test: +perf_namespaces=%0d does not divide 8 queues", namespaces);
+    end
+    per_namespace = 8 / namespaces;
     set_full_rate();
+    for (int ns = 1; ns < namespaces; ns++) begin
+      env.cfg.ns[ns].enabled = 1;
+      env.cfg.ns[ns].domain  = 0;
+    end
     use_whole_pools();
     env.bring_up(8);
 
     flood_stop = 0;
-    start_flood(1, 8, 1, 32, 256);
-    wait_done_cmds('{1}, warmup);
+    for (int ns = 0; ns < namespaces; ns++) begin
+      start_flood(1 + per_namespace * ns, per_namespace, ns + 1, 32, 256);
+      nsids.push_back(ns + 1);
+    end
+    wait_done_cmds(nsids, warmup);
     start_cycle = tb_cycle;
-    wait_done_cmds('{1}, warmup + window);
+    wait_done_cmds(nsids, warmup + window);
     cycles = tb_cycle - start_cycle;
     flood_stop = 1;
 
     rate = real'(window) * 4096.0 / real'(cycles);
+    $display("perf: host reads %s", host_reads());
     $display("perf: unique writes %0.2f bytes per cycle (%0d chunks in %0d cycles after %0d)",
              rate, window, cycles, warmup);
+    $display("perf: %s of domain 0, %0d queues each at depth 32, completions %s",
+             namespace_names(namespaces), per_namespace, completions_by_namespace(nsids));
     if (rate < WriteTarget) begin
       failures++;
       $error("test: %0.2f bytes per cycle, target at least %0.1f", rate, WriteTarget);
     end
     env.quiesce_and_check();
   endtask
+
+  function string namespace_names(int unsigned namespaces);
+    if (namespaces == 1) return "namespace 1";
+    return $sformatf("namespaces 1 to %0d", namespaces);
+  endfunction
+
+  function string completions_by_namespace(int unsigned nsids[$]);
+    string text = "";
+    foreach (nsids[i]) begin
+      text = {text, i == 0 ? "" : ", ", $sformatf("%0d", done_cmds(nsids[i]))};
+    end
+    return text;
+  endfunction
 
   // Four namespaces weighted 8:4:2:1 in every arbiter, each fed by two queues
   // at depth 32. Shares are of the write bytes completed in the window.
@@ -284,9 +318,13 @@
     string latency = env.host_axi.latency_min == env.host_axi.latency_max ?
         $sformatf("%0d cycles", env.host_axi.latency_min) :
         $sformatf("%0d to %0d cycles", env.host_axi.latency_min, env.host_axi.latency_max);
-    if (env.host_axi.read_latency_fixed) begin
+    if (env.host_axi.read_latency_set) begin
+      string read_latency = env.host_axi.read_latency_min == env.host_axi.read_latency_max ?
+          $sformatf("%0d cycles", env.host_axi.read_latency_min) :
+          $sformatf("%0d to %0d cycles", env.host_axi.read_latency_min,
+                    env.host_axi.read_latency_max);
       return {env.host_axi.in_order ? "in order" : "reordered across IDs", " after ",
-              $sformatf("%0d cycles, write responses after %s", env.host_axi.read_latency, latency)};
+              read_latency, ", write responses after ", latency};
     end
     return {env.host_axi.in_order ? "in order" : "reordered across IDs", " after ", latency};
   endfunction
@@ -322,7 +360,7 @@
     env.flash.latency_min = 60;
     env.flash.latency_max = 60;
     env.host_axi.set_read_order("in_order");
-    if (!env.host_axi.read_latency_fixed) env.host_axi.set_latency(host_latency);
+    if (!env.host_axi.read_latency_set) env.host_axi.set_latency(host_latency);
     env.cfg.ns[1].domain = 1;
     env.cfg.ns[1].slot_floor = 160;
     env.cfg.ns[2].enabled = 0;
