@@ -103,10 +103,12 @@ in the document "LZ4 compression farm".
 
 Shared blocks (FIFOs, skid buffers, arbiters, RAM wrappers and the host AXI
 mux) are in ``rtl/common``. The host AXI mux joins the DMA unit and the fetch
-and completion units on the host port. It lets the DMA unit's reads hold at
-most ``HostReadBeats`` beats outstanding (128), because a host that answers
-reads in order would otherwise make an SQE fetch wait behind up to 4,096
-data beats. Every unit takes the configuration struct
+and completion units on the host port. It bounds the read beats that the DMA
+unit has outstanding, because a host that answers reads in order would
+otherwise make an SQE fetch wait behind up to 4,096 data beats. The bound is
+the host's measured read latency plus 32 beats (64 to ``HostReadBeats``,
+1,024), so a fast in-order host holds few beats ahead of a fetch while a slow
+host still streams data at full rate. Every unit takes the configuration struct
 ``cbg_cfg_t`` and its message structs as parameters from ``cbg_pkg``. The full
 configuration has 24 engines, 256 buffers, 256 tags and a 256 KiB cache. The
 layout configuration, used for place and route, has 4 engines, 32 buffers, 64

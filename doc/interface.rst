@@ -97,15 +97,48 @@ list and data reads and to data writes, IDs 128 to 255 to SQE fetches and CQE
 writes. Read data of different IDs may be interleaved by the host. An error
 response (SLVERR or DECERR) is handled as described in `Errors`_.
 
-PRP list, SGL list and data reads (IDs 0 to 127) have at most 128 beats
-outstanding at any time (``HostReadBeats`` in the configuration), counted
-from the cycle their address is taken until each beat is taken. SQE fetches
-are not counted. A host that answers reads in the order it took them
-therefore returns at most 128 data beats ahead of any SQE fetch. The bound
-also limits the data rate. At most two 4 KiB reads of 64 beats are
-outstanding, so with an in-order host of read latency L two such reads
-complete about every L + 64 cycles, and unique writes fall below 21 bytes
-per cycle once L passes about 320 cycles.
+PRP list, SGL list and data reads (IDs 0 to 127) are held to a bound on the
+beats they have outstanding, counted from the cycle their address is taken
+until each beat is taken. SQE fetches are not counted. The bound follows the
+host's read latency, so that a host that answers reads in order returns only
+a few data beats ahead of an SQE fetch, while a slow host still receives
+enough reads to keep the write path busy.
+
+The block times one of these reads at a time at its pins. A read is timed
+when, in the cycle its address is taken, no earlier read on its ID is
+outstanding (one whose last beat is taken in that same cycle still is) and
+no other timed read is still waiting for its first beat (a timed read waits
+up to and including the cycle of that beat). The block counts up to seven
+reads outstanding on one ID, and the DMA unit never has more. Its sample S
+is the number of cycles from the cycle its address is taken to the cycle its
+first beat is taken, limited to 992. The sample counts only if no read beat
+(of any ID) was taken in the cycle before that first beat, because a read
+that queued behind other reads would give a latency longer than the
+host's. E starts at 0 after reset, the first sample that counts sets it
+to S, and each later one moves it an eighth of the way. Exactly, the block
+keeps 8E as an integer F, sets F to F - floor(F/8) + S for each later
+sample, and uses E = floor(F/8). The new E is in use from the second cycle
+after the sample's first beat.
+
+The bound is E + 32 beats, but never below 64, so it lies between 64 and
+1,024 (``HostReadBeats`` in the configuration). It is 64 until the first
+sample that counts, and it follows E one cycle later. A fall of the bound waits while a
+DMA read address that fits is offered inside the block and not yet taken,
+and every read address passes a register of two entries on its way to the
+pins. The DMA unit offers a read only when its beats fit within the bound at
+the time it is taken inside. Seen at the pins, this means that when a read address on
+IDs 0 to 127 is taken, the beats outstanding on those IDs at the start of
+that cycle, plus its own, are at most the largest bound (as E + 32, at least
+64, one cycle after E) of any cycle from the one in which the read address
+on those IDs three before it was taken. At other times the count only
+falls.
+
+With a host that answers every read 40 cycles after its address, E settles
+at 40 and the bound at 72 beats, so an SQE fetch that follows a stream of
+data reads waits at most about 32 cycles beyond the host's own latency. At
+400 cycles the bound is 432 beats, about seven 4 KiB reads. While read
+beats stream with no idle cycle between them, every sample is dropped, so E
+keeps its value until the read channel idles.
 
 The block never waits for AWREADY before it asserts WVALID, and the W beats
 of a burst may reach the host ahead of its AW. A host may therefore hold

@@ -114,6 +114,16 @@ AXI read IDs       Use
 127                DSM single ranges
 =================  ============================================================
 
+The read address sources (task data, list entries, the chain walker, the DSM
+range reads and, with SGL, the walker, the SGL resolver and SGL task reads)
+share one round-robin arbiter. The host AXI mux gives the unit the room left
+under its read bound (``host_ar_room``), and a source takes part in the
+arbitration only when its burst fits in that room. We mask each source rather
+than the arbiter's output, because a data read that did not fit would
+otherwise keep its grant and hold list reads behind it, which stalls the
+resolver for every namespace. The room only grows while a read is offered, so
+a source that fits stays eligible until its address is taken.
+
 The read engine lands beats in buffer lines. A line is built from the tail of the
 previous beat of the same ID (kept in a 64-entry RAM, with a bypass for back-to-back
 beats) and the head of the current beat, so host data at any dword offset is
