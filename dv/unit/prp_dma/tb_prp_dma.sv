@@ -56,6 +56,18 @@ module tb_prp_dma #(
   logic host_r_valid;
   logic host_r_ready;
   haxi_r_t host_r;
+  typedef logic [$clog2(Cfg.HostReadBeats+1)-1:0] room_t;
+  room_t host_ar_room;
+  int room_left;
+  int host_read_beats;
+  bit bound_reads;
+  bit bound_swings;
+  int read_bound_top;
+  int read_bound;
+  int read_bound_target;
+  int room_short_cycles;
+  int bound_falls;
+  int bound_held;
   logic host_aw_valid;
   logic host_aw_ready;
   haxi_aw_t host_aw;
@@ -147,6 +159,7 @@ module tb_prp_dma #(
       .host_ar_valid      (host_ar_valid),
       .host_ar_ready      (host_ar_ready),
       .host_ar            (host_ar),
+      .host_ar_room       (host_ar_room),
       .host_r_valid       (host_r_valid),
       .host_r_ready       (host_r_ready),
       .host_r             (host_r),
@@ -385,6 +398,67 @@ module tb_prp_dma #(
     if (candidates.size() == 0) return -1;
     return candidates[backpressure?$urandom%candidates.size() : 0];
   endfunction
+
+  // With +read_room=N the read room is kept as the host AXI mux keeps it:
+  // a bound of N beats (96 when no N is given) less the beats asked for and
+  // not yet returned. With +room_swing as well the bound moves between one
+  // 4 KiB burst (64 beats, the lowest bound of the specification) and N, and
+  // a fall waits while a read is offered and not taken, as in the mux.
+  // Without +read_room every read fits.
+  localparam int unsigned LowestBound = 64;
+
+  initial begin
+    bound_reads  = $test$plusargs("read_room");
+    bound_swings = $test$plusargs("room_swing");
+    if (!$value$plusargs("read_room=%d", read_bound_top)) read_bound_top = 96;
+    if (bound_reads && (read_bound_top < int'(LowestBound) ||
+                        read_bound_top > int'(Cfg.HostReadBeats)))
+      $fatal(
+          1, "+read_room=%0d outside %0d to %0d", read_bound_top, LowestBound, Cfg.HostReadBeats
+      );
+  end
+
+  assign room_left = (read_bound > host_read_beats) ? read_bound - host_read_beats : 0;
+  assign host_ar_room = bound_reads ? room_t'(room_left) : '1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_read_beats <= 0;
+      read_bound <= read_bound_top;
+      read_bound_target <= read_bound_top;
+    end else if (bound_reads) begin
+      automatic int taken = host_ar_valid && host_ar_ready ? int'(host_ar.len) + 1 : 0;
+      host_read_beats <= host_read_beats + taken - int'(host_r_valid && host_r_ready);
+
+      // The unit offers only what fits in the room it sees, so the count
+      // passes the bound only after the bound has fallen
+      if (host_ar_valid && int'(host_ar.len) >= int'(host_ar_room)) begin
+        $error("read of %0d beats offered with a room of %0d", host_ar.len + 1, host_ar_room);
+        errors++;
+      end
+      if (taken != 0 && host_read_beats + taken > read_bound) begin
+        $error("%0d host read beats outstanding after a read, bound %0d", host_read_beats + taken,
+               read_bound);
+        errors++;
+      end
+      if (host_read_beats > read_bound_top) begin
+        $error("%0d host read beats outstanding, largest bound %0d", host_read_beats,
+               read_bound_top);
+        errors++;
+      end
+      if (int'(host_ar_room) < int'(LowestBound)) room_short_cycles++;
+
+      // Bound swings
+      if (bound_swings && $urandom_range(255) == 0)
+        read_bound_target <= urand(LowestBound, read_bound_top);
+      if (read_bound_target >= read_bound || !(host_ar_valid && !host_ar_ready))
+        read_bound <= read_bound_target;
+      if (read_bound_target < read_bound) begin
+        if (host_ar_valid && !host_ar_ready) bound_held++;
+        else bound_falls++;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1633,8 +1707,11 @@ module tb_prp_dma #(
       longint unsigned beat;
       beat = rd_q[i].addr & ~64'h3f;
       if (!sgl_read_id(rd_q[i].id)) continue;
-      if ((list_beat_owner.exists(beat) && list_beat_owner[beat] == slot) ||
-          (data_beat_owner.exists(beat) && data_beat_owner[beat] == slot)) begin
+      if ((list_beat_owner.exists(
+              beat
+          ) && list_beat_owner[beat] == slot) || (data_beat_owner.exists(
+              beat
+          ) && data_beat_owner[beat] == slot)) begin
         $error("slot %0d: DSM split with a read at %h still out", slot, rd_q[i].addr);
         errors++;
       end
@@ -3751,7 +3828,8 @@ module tb_prp_dma #(
     // Data blocks of the list start and end in beats of their own
     sgl_data_next = (sgl_data_next + 63) & ~64'h3f;
     for (int attempt = 0; !dsm_try_build(slot, shape, bytes, list_status); attempt++) begin
-      if (attempt == 100) $fatal(1, "no range list of fault %0d found for slot %0d", shape.fault, slot);
+      if (attempt == 100)
+        $fatal(1, "no range list of fault %0d found for slot %0d", shape.fault, slot);
     end
     sgl_data_next = (sgl_data_next + 63) & ~64'h3f;
     if (slow != 0) begin
@@ -3768,9 +3846,16 @@ module tb_prp_dma #(
       if (range_status == StsSuccess) expected[slot] = tasks;
     end
     if (trace)
-      $display("slot %0d SGL DSM ns %0d %0d ranges fault %0d: %0d extents, split %h, %0d tasks",
-               slot, ns, ranges, shape.fault, cmds[slot].extents.size(), cmds[slot].split_status,
-               expected[slot].size());
+      $display(
+          "slot %0d SGL DSM ns %0d %0d ranges fault %0d: %0d extents, split %h, %0d tasks",
+          slot,
+          ns,
+          ranges,
+          shape.fault,
+          cmds[slot].extents.size(),
+          cmds[slot].split_status,
+          expected[slot].size()
+      );
   endtask
 
   // List shapes of range lists: pieces of 4 to 12 bytes or of up to 160
@@ -3871,7 +3956,9 @@ module tb_prp_dma #(
       cmd_q.push_back(cmds[slot].c);
     end
     waited = 0;
-    while (!slots_split(first) && waited < 4000) begin
+    while (!slots_split(
+        first
+    ) && waited < 4000) begin
       @(posedge clk);
       waited++;
     end
@@ -4073,6 +4160,15 @@ module tb_prp_dma #(
     end
     $display("%s: %0d tasks, %0d splits, %0d DMA responses, %0d read beats", test_name,
              tasks_total, splits_total, dma_done_total, r_beats);
+    if (bound_reads) begin
+      $display(
+          "read room: bound %0d, %0d falls (%0d cycles held), %0d cycles with no room for a 4 KiB read",
+          read_bound_top, bound_falls, bound_held, room_short_cycles);
+      if (room_short_cycles == 0) begin
+        $error("the read room never held back a 4 KiB read");
+        errors++;
+      end
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
