@@ -523,7 +523,10 @@ ns_mixed        random commands of six namespaces with some namespaces much busi
 
 Every test also checks buffer ownership (no buffer handed out while held, with random
 BufHold and BufRelease) and that dma_idle is high at the end. Every line of
-``tests.txt`` (27 runs) passes in Verilator and in the simulator. The throughput test
+``tests.txt`` (34 runs) passes in Verilator and in the simulator. With
+``+read_room=N`` the testbench keeps the host read room as the host mux does,
+against a bound of N beats (64 to 200 in the test list), and with
+``+room_swing`` that bound moves between 64 and N. The throughput test
 measures 63.1 bytes per cycle over 1.5 MiB of host reads (24,576 lines in 24,912
 cycles) and fails below 60. The host write stream of 48 reads of the same size
 reaches 63.0 bytes per cycle (24,576 beats in 24,959 cycles) and fails below 60.2.

@@ -36,8 +36,11 @@ for the same seed.
        took their addresses, each burst whole and one beat a cycle, so a
        burst starts at the later of its latency and the end of the burst
        before it. ``+host_latency=N`` fixes the latency of reads and write
-       responses at N cycles, and ``+host_aw_hold=N`` holds AWREADY low for N
-       cycles after each address is offered while W beats are still taken.
+       responses at N cycles, and ``+host_read_latency=N`` that of reads
+       alone. Either knob also takes a range (``+host_read_latency=200:600``),
+       from which each burst draws its own latency. ``+host_aw_hold=N`` holds
+       AWREADY low for N cycles after each address is offered while W beats
+       are still taken.
    * - Host NVMe driver
      - SQ and CQ rings in host memory, PRP1 with a random dword offset, PRP2
        as a page or a list pointer with a random qword offset, chained lists
@@ -62,6 +65,16 @@ for the same seed.
        the phase of every CQE as it is written, and at a quiescent point
        every CQE must be signalled, except fewer than count + 1 on a CQ
        without a time limit.
+   * - Host read bound checker
+     - Watches the host AR and R pins and rebuilds from them the read latency
+       estimate and the bound of the interface specification (section "Host
+       DMA"), counting the beats of IDs 0 to 127. When a read address on
+       those IDs is taken, the beats outstanding at the start of the cycle
+       plus its own must not exceed the largest bound of any cycle since the
+       counted address three before it. The checker also fails more than
+       ``HostReadBeats`` (1,024) beats outstanding, an eighth read
+       outstanding on one ID and a beat on an ID with no read outstanding.
+       It runs in every top-level test, and any violation fails the test.
    * - DRAM model
      - 256-bit AXI4 slave with settable latency (60 cycles by default) and
        jitter, out-of-order responses by ID, back-pressure, and a backdoor to
@@ -200,7 +213,12 @@ before it. The same reads against the default host must break that order, so
 the check is seen to fail. With AWREADY held for 50 cycles, the host and the
 DRAM model each take the data of two bursts ahead of both addresses, take each
 address exactly 50 cycles after it was offered, and store each burst's data
-at its own address.
+at its own address. With a read latency range of 200 to 600 cycles, 32
+single-beat reads on IDs of their own must see their first beats between 200
+and 631 cycles after their addresses (a beat can wait behind the 31 others),
+spread over at least 200 cycles and out of address order, each with its own
+data. The spread check must fail against a fixed latency of 400 cycles, and
+in the in-order mode the same range must keep the address order.
 
 Tests
 -----
@@ -589,9 +607,10 @@ cycle in each direction and completes a command one cycle after its last
 write beat, or streams a read's 64 beats back to back. The host never
 back-pressures, keeps its 20 to 120 cycle latency and places every buffer on
 a page boundary. Firmware sizes the shared pools so that the floors and the
-pools together take every slot, tag and buffer of the block. Only
+pools together take every slot, tag and buffer of the block.
 perf_read_isolation_in_order differs, with a fixed host latency and flash
-commands of 60 cycles.
+commands of 60 cycles, and some lines of perf_unique_writes set the host's
+read latency as the table says.
 
 .. list-table::
    :header-rows: 1
@@ -601,9 +620,18 @@ commands of 60 cycles.
      - Stimulus and measurement
    * - perf_unique_writes
      - Namespace 1 with dedup on, 8 queues each held at 32 unique 4 KiB
-       writes. After 320 completions the window runs to the 704th, so it
-       holds 384 chunks, and the rate is their bytes over the window's
-       cycles.
+       writes, every SQ on a CQ of its own. After 320 completions the window
+       runs to the 704th, so it holds 384 chunks, and the rate is their bytes
+       over the window's cycles. Three more lines answer reads in order after
+       400 cycles (seed 56) or 300 cycles (seed 57), or reordered across IDs
+       after 200 to 600 cycles drawn for each burst (seed 58), with write
+       responses after 20 cycles. With ``+perf_namespaces=4`` the queues feed
+       namespaces 1 to 4 of domain 0, two SQs each in SQ order, and the
+       window holds 150 completions of the four after the first 50. Its lines
+       answer reads in order after 400 or 40 cycles, or reordered after 200
+       to 600 (seeds 59 to 61). Every line must reach the target, and the
+       test prints the host's read latency and the completions of each
+       namespace.
    * - perf_fairness
      - Four namespaces in domain 0 with weights 8, 4, 2 and 1 in the
        dispatcher, the SHA dispatcher and the back-end arbiter, each fed by
@@ -622,10 +650,11 @@ commands of 60 cycles.
        the in-order host at 100 cycles.
    * - perf_read_isolation_in_order
      - The same target with a host that answers reads in order at 100 cycles
-       (40 cycles on the seed 3 line) and flash commands of 60 cycles. Write
-       responses take the same fixed latency, except on the seed 4 and 5
-       lines, where only reads are answered after 100 and 40 cycles and write
-       responses keep the 20 to 120 cycles of the other tests.
+       (seeds 1, 2 and 12) or 40 cycles (seeds 3, 6, 8 and 11) and flash
+       commands of 60 cycles. Write responses take the same fixed latency,
+       except on the seed 4 and 5 lines, where only reads are answered after
+       100 and 40 cycles and write responses keep the 20 to 120 cycles of the
+       other tests.
        Namespace 1 (domain 0) reads one of 64 written chunks at a time at
        depth 4 on SQ 1, 150 reads alone and 150 more once namespace 2
        (domain 1, slot floor 160) has flooded unique writes at depth 32 on
@@ -672,8 +701,11 @@ commands of 60 cycles.
 
 ``make test`` runs these tests in Verilator and in the simulator. The figures
 below come from the simulator with the build and run commands that it uses
-for the top testbench and the seeds of ``dv/top/tests.txt``, run one test at a
-time on this revision. Shares are given for namespaces 1 to 4 in order.
+for the top testbench and the first line of each test in ``dv/top/tests.txt``.
+The first four were measured on revision 9204bef, and the constant-time
+figures on an earlier revision, before the host read bound followed the
+host's latency, and were not measured again. Shares are given for namespaces
+1 to 4 in order.
 
 .. list-table::
    :header-rows: 1
@@ -684,16 +716,16 @@ time on this revision. Shares are given for namespaces 1 to 4 in order.
      - Simulator
    * - perf_unique_writes
      - at least 21 bytes per cycle
-     - 23.27 bytes per cycle (384 chunks in 67,602 cycles)
+     - 23.25 bytes per cycle (384 chunks in 67,641 cycles)
    * - perf_fairness
      - shares within 5% of 8:4:2:1 over 15
-     - 0.5343, 0.2654, 0.1336, 0.0668 (worst -0.5%)
+     - 0.5352, 0.2676, 0.1303, 0.0669 (worst -2.3%)
    * - perf_fairness_domains
      - as above
-     - 0.5333, 0.2684, 0.1316, 0.0667 (worst -1.3%)
+     - 0.5352, 0.2658, 0.1320, 0.0669 (worst -1.0%)
    * - perf_read_isolation
      - p99 growth at most 25%
-     - 599 to 692 cycles (+15.5%)
+     - 660 to 685 cycles (+3.8%)
    * - perf_constant_time
      - duplicate and unique means under 2% apart
      - 5,678 and 5,684 cycles (0.10% apart)
@@ -741,6 +773,134 @@ check that in both simulators, and a ready mode changes neither the reset
 nor the start state, only the cycles in which a slave raises its readies.
 We keep these lines in Verilator because its runs give the coverage data.
 Every test that measures a requirement's target runs in both simulators.
+
+Host read bound in the unit testbenches
+---------------------------------------
+
+The host AXI mux keeps the read latency estimate and the bound, and gives the
+DMA unit the room left under it. The DMA unit offers only reads that fit that
+room. Both sides have unit tests of their own, beside the pin checker of the
+top level.
+
+The common testbench (``dv/unit/common``) drives the mux from two read and two
+write clients against a host model. Client 0 stands for the DMA unit and is
+checked against a cycle model of the estimate and the bound, which we wrote
+from the interface specification (section "Host DMA") at the mux's host pins.
+In every cycle client 0's room must equal the model's bound less the beats
+client 0 has outstanding, and every read address of client 0 at the host pins
+must keep the pin rule that the top-level checker applies. The mux must never
+take a read of client 0 that does not fit its room. With ``+room_client``
+client 0 offers only reads that fit, as the DMA unit does, and a read it
+offers must go on fitting until it is taken. Without it client 0 offers any
+read, and at least one must be held at its room.
+
+A host with a set latency (``+host_latency=N``) runs the traffic in phases,
+and ``+switch_latency=M`` adds a phase at M cycles and a third one back at N.
+Every phase must count a sample since it began and since the last reset. With
+a fixed latency and no back-pressure, the estimate must have settled at the
+end of each phase at the latency (or at the limit less the slack, if that is
+lower), and the room plus the beats outstanding must equal the bound. With
+jitter or back-pressure the estimate may not be below the latency.
+``+in_order`` answers reads in order, ``+pace`` lets the host take read
+addresses no faster than one beat a cycle, and ``+same_id`` puts client 0 on
+IDs 0 and 1 alone, so that some read must go untimed because of an earlier
+read on its ID. ``+mid_reset`` resets the mux twice in traffic, each time
+once a read is being timed if one comes within a short wait, and the clients
+offer new requests in the first cycle after it.
+
+The mux is built three times. The first two have small figures, so that the
+estimate settles within a few thousand cycles, and the third has the shipped
+figures and reads of up to 64 beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 16 16 20
+
+   * - Instance
+     - Host registers
+     - Limit
+     - Floor
+     - Slack
+   * - axi_mux
+     - yes
+     - 32
+     - 8
+     - 2
+   * - axi_mux_direct
+     - no
+     - 20
+     - 4
+     - 2
+   * - axi_mux_full
+     - yes
+     - 1,024
+     - 64
+     - 32
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Lines of ``dv/unit/common/tests.txt``
+     - Host and client 0
+   * - axi_mux-in_order_short, axi_mux-in_order_long
+     - In order and paced at 4 and at 24 cycles, client 0 within its room.
+   * - axi_mux-in_order_queued
+     - In order at 12 cycles without pacing, so reads queue at the host and
+       most samples are dropped.
+   * - axi_mux-latency_cap
+     - In order at 40 cycles, above the limit less the slack (30), so every
+       sample is clipped and the bound settles at the limit.
+   * - axi_mux-latency_switch
+     - In order and paced, phases at 4, 24 and 4 cycles.
+   * - axi_mux-latency_switch_fixed
+     - Reordered across IDs, phases at 6, 20 and 6 cycles, client 0 offering
+       reads of four beats whether they fit or not.
+   * - axi_mux-latency_jitter
+     - Reordered, phases at 8, 20 and 8 cycles with up to 12 more drawn for
+       each read, and back-pressure.
+   * - axi_mux-same_id, axi_mux-same_id_random
+     - Client 0 on IDs 0 and 1, at 6 to 12 cycles within its room, and at 10
+       to 30 cycles offering four-beat reads whether they fit or not.
+   * - axi_mux-reset, axi_mux-reset_stall, axi_mux-reset_latency
+     - Two resets in traffic, with a random host, with readies high only a
+       quarter of the time, and in order at 10, 20 and 10 cycles with both
+       resets in the first phase.
+   * - axi_mux_direct-in_order, -fixed_latency, -same_id, -reset, -reset_stall
+     - The same cases without host registers: in order at 3, 12 and 3
+       cycles, reordered at 5 cycles, the two IDs at 5 to 9 cycles, and
+       resets with readies high 70% and 25% of the time.
+   * - axi_mux_full, -in_order, -fixed_latency, -reset, -same_id
+     - The shipped figures: a random host, in order and paced at 40, 400 and
+       40 cycles with client 0 asking for a 64-beat read in about one cycle
+       in a hundred, reordered at 40 cycles, resets with back-pressure, and
+       the two IDs at 40 to 60 cycles.
+
+The DMA unit's testbench (``dv/unit/prp_dma``, and ``dv/unit/prp_dma_sgl``
+with SGL) gives the unit its room as the mux does when it runs with
+``+read_room=N``, a bound of N beats less the beats asked for and not yet
+returned. Without the knob every read fits. The unit must never offer a read
+that does not fit the room of its cycle, no read taken may carry the count
+past the bound, and the count may never pass N. With ``+room_swing`` the
+bound also moves at random between 64 beats (one 4 KiB read, the lowest bound
+of the specification) and N. It rises at once, and a fall waits while a read
+is offered and not taken, as in the mux. Every line with a room fails if the
+room never fell below 64 beats, and every other check of its test applies as
+usual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Testbench
+     - Lines with a room (seed, N)
+   * - prp_dma
+     - ns_mixed (3, 72), prp_shapes (4, 96), list_error (3, 64), ns_reads (3,
+       64), and with the swing ns_mixed (4, 200), prp_shapes (5, 128) and
+       reset (3, 72)
+   * - prp_dma_sgl
+     - sgl_mixed (4, 72), sgl_shapes (4, 64), sgl_errors (4, 96),
+       sgl_prefetch (3, 64), and with the swing sgl_mixed (5, 160)
 
 Cover points
 ------------
