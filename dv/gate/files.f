@@ -15,4 +15,5 @@ dv/models/cbg_flash_if.sv
 dv/top/cbg_top_tb_pkg.sv
 -f rtl/common/macros.f
 dv/gate/cbg_top_netlist.sv
+dv/top/cbg_top_read_bound_check.sv
 dv/top/tb_top.sv

@@ -10,4 +10,5 @@ dv/models/cbg_haxi_if.sv
 dv/models/cbg_daxi_if.sv
 dv/models/cbg_flash_if.sv
 dv/top/cbg_top_tb_pkg.sv
+dv/top/cbg_top_read_bound_check.sv
 dv/top/tb_top.sv

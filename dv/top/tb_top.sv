@@ -153,6 +153,22 @@ module tb_top;
       .mgmt_irq        (mgmt_if.irq)
   );
 
+  // Host read bound at the pins
+  cbg_top_read_bound_check #(
+      .HostReadBeats(BuiltCfg.HostReadBeats)
+  ) read_bound (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arvalid(host_if.arvalid),
+      .arready(host_if.arready),
+      .arid   (host_if.arid),
+      .arlen  (host_if.arlen),
+      .rvalid (host_if.rvalid),
+      .rready (host_if.rready),
+      .rid    (host_if.rid),
+      .rlast  (host_if.rlast)
+  );
+
   // Cycle count for the models
   always @(posedge clk) tb_cycle <= tb_cycle + 1;
 
@@ -353,11 +369,14 @@ module tb_top;
     tests.run(test);
 
     env.report();
-    if (tests.failures == 0 && env.sb.errors == 0 && env.image.errors == 0 && env.host.errors == 0) begin
+    read_bound.report();
+    if (tests.failures == 0 && env.sb.errors == 0 && env.image.errors == 0 &&
+        env.host.errors == 0 && read_bound.violations == 0) begin
       $display("TEST PASSED");
     end else begin
-      $error("tb: %0d test, %0d scoreboard, %0d image and %0d host errors", tests.failures,
-             env.sb.errors, env.image.errors, env.host.errors);
+      $error("tb: %0d test, %0d scoreboard, %0d image, %0d host and %0d read bound errors",
+             tests.failures, env.sb.errors, env.image.errors, env.host.errors,
+             read_bound.violations);
     end
     $finish;
   end
