@@ -36,6 +36,7 @@ module tb_common;
     Ram1r1w64,
     AxiMux,
     AxiMuxDirect,
+    AxiMuxFull,
     Checkers
   } checker_e;
 
@@ -56,7 +57,8 @@ module tb_common;
       "ram_1r1w_rows",
       "ram_1r1w_64",
       "axi_mux",
-      "axi_mux_direct"
+      "axi_mux_direct",
+      "axi_mux_full"
   };
 
   logic [Checkers-1:0] enable;
@@ -302,11 +304,15 @@ module tb_common;
       .done  (done[Ram1r1w64])
   );
 
-  // Host AXI mux. Client 0's limit lets one or two bursts of up to four beats
-  // through with host registers, and exactly one without.
+  // Host AXI mux. Client 0's bound lies between a floor that lets one or two
+  // bursts of up to four beats through and a small limit, so that its samples
+  // settle within a few thousand cycles. The direct instance has a floor of
+  // one such burst.
   tb_axi_mux_check #(
       .HostRegs     (1'b1),
-      .ReadBeatLimit(6)
+      .ReadBeatLimit(32),
+      .ReadBeatFloor(8),
+      .ReadBeatSlack(2)
   ) u_axi_mux (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -315,12 +321,15 @@ module tb_common;
       .ready_percent(ready_percent),
       .host_mode    (host_mode),
       .long_reads   (long_reads),
+      .mid_reset    (mid_reset),
       .done         (done[AxiMux])
   );
 
   tb_axi_mux_check #(
       .HostRegs     (1'b0),
-      .ReadBeatLimit(4)
+      .ReadBeatLimit(20),
+      .ReadBeatFloor(4),
+      .ReadBeatSlack(2)
   ) u_axi_mux_direct (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -329,7 +338,27 @@ module tb_common;
       .ready_percent(ready_percent),
       .host_mode    (host_mode),
       .long_reads   (long_reads),
+      .mid_reset    (mid_reset),
       .done         (done[AxiMuxDirect])
+  );
+
+  // The shipped bound: limit 1,024, floor 64 and slack 32
+  tb_axi_mux_check #(
+      .Bursts       (200),
+      .HostRegs     (1'b1),
+      .ReadBeatLimit(1024),
+      .ReadBeatFloor(64),
+      .ReadBeatSlack(32)
+  ) u_axi_mux_full (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (enable[AxiMuxFull]),
+      .seed         (seed),
+      .ready_percent(ready_percent),
+      .host_mode    (host_mode),
+      .long_reads   (long_reads),
+      .mid_reset    (mid_reset),
+      .done         (done[AxiMuxFull])
   );
 
 endmodule
