@@ -110,9 +110,10 @@ each was measured on.
   host ports a write's data may be taken before its address, so the slaves may
   hold AWREADY until they see write data, even only together with the first
   beat of that address's own burst.
-- PRP list, SGL list and data reads keep at most 128 beats outstanding at the
-  host, so a host that answers reads in order returns at most that many data
-  beats ahead of an SQE fetch.
+- PRP list, SGL list and data reads keep a bound on their beats outstanding
+  at the host that follows its measured read latency (latency plus 32 beats,
+  64 to 1,024), so a host that answers reads in order returns few data beats
+  ahead of an SQE fetch, and a slow host still streams data at full rate.
 
 ## Build and test
 
@@ -180,7 +181,7 @@ target that produced it. Requirements' targets are shown as given there.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | 23.26 bytes per cycle (simulator), 23.27 (Verilator), on 0161160 | `make test`, top `perf_unique_writes` |
+| Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | On one namespace, over 384 completions after the first 320: with the host answering reads after 20 to 120 cycles, reordered across IDs, 23.25 bytes per cycle in both simulators; in order after 400 cycles (write responses after 20), 23.27 in both; in order after 300, 23.26 (simulator) and 23.27 (Verilator); reordered after 200 to 600, 23.29 and 23.27. On four namespaces of two queues each, over 150 completions after the first 50: in order after 40 cycles, 23.69 in both; in order after 400, 23.52 in both; reordered after 200 to 600, 23.56 and 23.85. All on 9204bef | `make test`, top `perf_unique_writes` |
 | Unique 4 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.28 and 23.24 (simulator), 23.27 and 23.28 (Verilator), with SGL1 a Data Block and a Last Segment of two Data Blocks | `make test`, top `perf_unique_writes_sgl` |
 | Unique 32 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.27 and 23.24 (simulator), 23.27 and 23.25 (Verilator), with SGL1 a Last Segment of eight Data Blocks and a chain of four segments of two | `make test`, top `perf_unique_writes_sgl_32k` |
 | 99th-percentile 4 KiB read latency at depth 4 through SGL, against PRP | | 629 against 645 cycles (simulator), 625 against 627 (Verilator) | `make test`, top `perf_unique_writes_sgl` |
@@ -188,9 +189,9 @@ target that produced it. Requirements' targets are shown as given there.
 | SGL writes into chunk buffers, 48 writes of 32 KiB | | 63.1 bytes per cycle with SGL1 a Data Block, 61.6 (simulator) and 61.8 (Verilator) with a Last Segment of two Data Blocks | `make test`, `prp_dma_sgl` `sgl_throughput` |
 | Splitting of 64 SGL writes of 32 KiB on one namespace, SGL1 a Last Segment of two Data Blocks, list reads at 40 cycles | at least 0.2 tasks per cycle (one command per list round trip gives at most 0.11) | 0.235 and 0.228 tasks per cycle (Verilator), 0.237 and 0.232 (simulator), seeds 1 and 2 | `make test`, `prp_dma_sgl` `sgl_prefetch` |
 | Another namespace's task beside 30 queued DmaToHost, DmaZeroHost or DmaToBuffer tasks of one namespace | one task of each other namespace and three on their way | started after 0, 0 and 1 of the 30 (both simulators), the DmaToHost 40 cycles after it was queued | `make test`, `prp_dma` `ns_writes`, `ns_zero`, `ns_reads` |
-| Four saturating namespaces weighted 8:4:2:1, share over 100,000 cycles | each within 5% of its share | worst 0.2% off in one and in four domains (simulator); 1.0% in one domain and 1.1% in four (Verilator) | `make test`, top `perf_fairness`, `perf_fairness_domains` |
-| 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | With a host that answers each read burst 20 to 120 cycles after taking its address (drawn per burst) and sends each beat from a random one of the due bursts, so that reads of different IDs return out of order: 632 to 706 cycles, +11.7% (simulator); 669 to 702 cycles, +4.9% (Verilator), on 0161160 | `make test`, top `perf_read_isolation` |
-| The same with a host that answers reads in the order it took them, one beat a cycle | grows at most 25% | Reader alone 150 reads, then 150 beside a flood on four SQs at depth 32 that has run 25,000 cycles, flash commands 60 cycles: reads and write responses at 100 cycles, 747 cycles alone, +11.1% on seeds 1 and 2 (simulator), +8.4% and +6.3% (Verilator); both at 40 cycles, 528 to 628 cycles, +18.9% (simulator), and 528 to 619, +17.2% (Verilator); reads alone at 100 cycles with write responses at 20 to 120, 736 to 826, +12.2% (simulator), and 704 to 781, +10.9% (Verilator); reads alone at 40 cycles, 626 to 710, +13.4% (simulator), and 672 to 683, +1.6% (Verilator); the one-SQ flood of `perf_read_isolation` with reads and write responses at 100 cycles, 626 to 711 cycles, +13.6% (simulator), and 626 to 720, +15.0% (Verilator); all on 0161160 | `make test`, top `perf_read_isolation_in_order` and `perf_read_isolation` seed 55 |
+| Four saturating namespaces weighted 8:4:2:1, share over 100,000 cycles | each within 5% of its share | worst 2.3% off in one domain and 1.0% in four (simulator); 1.0% in one and in four (Verilator), on 9204bef | `make test`, top `perf_fairness`, `perf_fairness_domains` |
+| 99th-percentile 4 KiB read latency at depth 4 while another domain floods unique writes at depth 128 | grows at most 25% | With a host that answers each read burst 20 to 120 cycles after taking its address (drawn per burst) and sends each beat from a random one of the due bursts, so that reads of different IDs return out of order: 660 to 685 cycles, +3.8% (simulator); 626 to 658 cycles, +5.1% (Verilator), on 9204bef | `make test`, top `perf_read_isolation` |
+| The same with a host that answers reads in the order it took them, one beat a cycle | grows at most 25% | Reader alone 150 reads, then 150 beside a flood on four SQs at depth 32 that has run 25,000 cycles, flash commands 60 cycles. Reads and write responses at 40 cycles (seeds 3, 6, 8 and 11): 528 cycles alone, at worst 629 under the flood, +19.1% (simulator, seed 8), and 588, +11.4% (Verilator, seed 8). Both at 100 cycles (seeds 1, 2 and 12): 747 alone, at worst 822, +10.0% (simulator), and 806, +7.9% (Verilator). Reads alone at 100 cycles, write responses at 20 to 120: 705 to 765, +8.5% (simulator), and 725 to 799, +10.2% (Verilator). Reads alone at 40 cycles: 613 to 717, +17.0% (simulator), and 643 to 669, +4.0% (Verilator). The one-SQ flood of `perf_read_isolation` with reads and write responses at 100 cycles: 626 to 733, +17.1% (simulator), and 626 to 735, +17.4% (Verilator). All on 9204bef | `make test`, top `perf_read_isolation_in_order` and `perf_read_isolation` seed 55 |
 | Constant-time mode, mean latency from submission to CQE of duplicate against unique 4 KiB writes, which take turns at 16 commands in flight (320 measured after 96) while another domain writes unique chunks at depth 16, flash latency 50 to 400 cycles | under 2% apart | 5,702.7 and 5,672.4 cycles, 0.54% apart (simulator); 5,677.6 and 5,659.8, 0.32% (Verilator) | `make test`, top `perf_constant_time` |
 | Constant-time mode in verify mode, where duplicates are the slower class and unique chunks are held, mean latency from submission to CQE of duplicate against unique 4 KiB writes, which take turns at 16 commands in flight (320 measured after 256) while another domain reads from flash at depth 40, flash latency 50 to 400 cycles | under 2% apart | 7,229.2 and 7,251.9 cycles, 0.31% apart (simulator); 7,240.9 and 7,275.8 cycles, 0.48% apart (Verilator) | `make test`, top `perf_constant_time_verify` |
 | Constant-time mode, mean latency from submission to CQE of duplicate against unique writes of 2 to 8 chunks, in pairs of equal size at 3 commands in flight with no other traffic (80 pairs measured after 12), flash latency 50 to 400 cycles | under 2% apart | 5,469.1 and 5,502.6 cycles, 0.61% apart (simulator); 5,471.3 and 5,511.7 cycles, 0.73% apart (Verilator) | `make test`, top `perf_constant_time_multi` |
@@ -202,22 +203,23 @@ target that produced it. Requirements' targets are shown as given there.
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
 | LZ4 unit, 24 engines busy on incompressible chunks | 23 bytes per cycle (the plan's budget) | 57.5 bytes per cycle, all answered raw; compressed sizes equal to `LZ4_compress_default`'s on repeated and periodic chunks and about 6% larger on text-like ones (ratio 1.82 against 1.93), every result decoded by `LZ4_decompress_safe` | `make test`, `lz4` `throughput`, `kinds` |
 | Line and branch coverage of the RTL | 90% | 99.5% of lines (7,057 of 7,092), 98.7% of branches (2,691 of 2,726), the LZ4 unit at 96.6% and 93.4%, all 8 test-plan cover points hit, from the 526 passing Verilator runs of the two-core `.ci/run` of 3e47677 (the target failed there only because `wrr_urgent` failed, now a known failure) ; the eight-core run of bf021ab merged its 545 passing Verilator runs to 99.5% of lines (7,045 of 7,080) and 98.7% of branches (2,682 of 2,716), all 8 cover points hit | `make coverage` |
-| Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | release: 1.44 million cells, 321,211 flops, 405 macros, 726,929 square micrometres, layout estimate met by 49 ps; with SGL (3ac5a10): 1.61 million cells, 361,265 flops, 438 macros, 760,829 square micrometres, met by 45 ps; after the later SGL work (94c3bac): 1.67 million cells, 373,503 flops, 457 macros, 773,248 square micrometres, met by 23 ps | `make synth-full` |
-| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst`; after the later SGL work, `prp_dma` and `qos` (3e47677) and `sha_farm` and the LZ4 unit on its own (94c3bac) were laid out again and pass every check (least setup slack +105 ps in `prp_dma`, least hold slack +12 ps at BC in `qos`, `sha_farm` and `lz4`), and the other eight units were not rerun; after the port fixes, `cq_post`, `qos` and the LZ4 unit (5a1b5ed) were laid out again and pass every check (least setup slack +399 ps in `qos`, least hold slack +11 ps at BC in `cq_post`), and the other eight units were not rerun | `make pnr` |
-| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset, and on 1,193,901 cells of 3e47677 with the testbench of 1e03be5, which expects the layout configuration's build register, and on 1,190,989 cells of 0161160 with the host read limit | `make pnr` |
+| Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | release: 1.44 million cells, 321,211 flops, 405 macros, 726,929 square micrometres, layout estimate met by 49 ps; with SGL (3ac5a10): 1.61 million cells, 361,265 flops, 438 macros, 760,829 square micrometres, met by 45 ps; after the later SGL work (94c3bac): 1.67 million cells, 373,503 flops, 457 macros, 773,248 square micrometres, met by 23 ps; with the read bound that follows the host's latency (9204bef, two threads): 1.68 million cells, 374,090 flops, 457 macros, 774,706 square micrometres, met by 2 ps, on the back end's dispatcher counts | `make synth-full` |
+| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst`; after the later SGL work, `prp_dma` and `qos` (3e47677) and `sha_farm` and the LZ4 unit on its own (94c3bac) were laid out again and pass every check (least setup slack +105 ps in `prp_dma`, least hold slack +12 ps at BC in `qos`, `sha_farm` and `lz4`), and the other eight units were not rerun; after the port fixes, `cq_post`, `qos` and the LZ4 unit (5a1b5ed) were laid out again and pass every check (least setup slack +399 ps in `qos`, least hold slack +11 ps at BC in `cq_post`), and the other eight units were not rerun; with the DMA unit's read address masks, `prp_dma` (9204bef) was laid out again and passes every check (setup +137 ps and hold +2 ps at WC, hold +7 ps at BC), and the other ten units were not rerun | `make pnr` |
+| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset, and on 1,193,901 cells of 3e47677 with the testbench of 1e03be5, which expects the layout configuration's build register, and on 1,190,989 cells of 0161160 with the host read limit, and on 1,185,971 cells of 9204bef, whose read bound follows the host's latency | `make pnr` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the models were not run again for this release, whose changes lie outside the protocol; the extent store's message model, run ahead of its RTL, passes its eleven runs (the largest 2.3 million states in 100 s) and each of its four runs with a rule removed finds its counterexample | `make model` |
 | Formal proofs | | 8 of 8 pass in 50 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
 | Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two), and a share for later RTL | 42 rows (29 of the release's draws, since M15's line left the write engine, 5 over the SGL blocks, since M43's line left the walker, 4 over the namespace queues, the range-list move and the walker's list reads, M52 among them in place of M43, and 4 over the LZ4 unit): 40 killed and 2 waived, M11 with its equivalence proof and M38 with a proof that no longer passes (see the known issues); the whole table ran on bf14200 (39 killed, M43 line-gone, 2 waived) and M52 alone on 25abd37 (killed) ; the whole table ran again on bf021ab: 40 killed and 2 waived | `make mutants` |
 | CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 98.5 minutes pinned to two cores with taskset on a clean clone of 3e47677, nothing else on those cores (lint 26 s, test 5,682 s, elab 3 s, coverage 8 s, formal 50 s, mutants 145 s), against 70 minutes before SGL; `make test` and `make coverage` failed there only on `wrr_urgent`, and `make mutants` on M47 (which named a test that never queues a prefetch, since changed) and M43 (line gone, since retired); the CI run that landed the release revision took 1,505 s on eight cores, and one of 2dae88f with SGL 40 minutes on eight cores beside a layout call; an eight-core run of bf021ab on a clean clone took about 19 minutes (lint 11 s, test 1,033 s, elab 1 s, coverage 6 s, formal 12 s, mutants 27 s) and failed only on `ct_isolation`, with the host read bound then at 96 beats, and therefore in `make coverage` | `.ci/run` |
 
-The rows that name revision 0161160 were measured there, in both simulators
-with the seeds of `dv/top/tests.txt`, after the host read bound. The other
+The rows that name revision 9204bef were measured on its RTL, in both
+simulators with the seeds of `dv/top/tests.txt`; those that name 0161160
+were measured there. The other
 performance, coverage and CI figures come from the two-core `.ci/run` of
 revision 3e47677 on a clean clone, whose RTL differs from this revision's in
 the SHA and LZ4 farms' shared read port (the new SHA farm RTL was proved
 equal to a netlist of the old one) and in the fixes of the completion
 unit's queue table and statistics and the host read bound, which shift
-their timing by a few cycles. `make test` fails if a target is missed in either simulator. The
+their timing. `make test` fails if a target is missed in either simulator. The
 LZ4 figures come from that run's unit tests. Synthesis and layout of the
 release ran on revision 3ba62a2, those with SGL on revision 3ac5a10, and the
 later ones on the revisions that `syn/README.rst` gives.
@@ -296,15 +298,6 @@ Features not built, failing tests and open checks:
   earlier burst as the data that releases an address. The strict mode
   `aw_with_own_w` waits for the address's own first beat and runs on both
   ports in five mixed-traffic lines, in Verilator only.
-- The read-isolation target with an in-order host is met on every line of
-  the test list, but a probe on seeds 1 to 8 found `perf_read_isolation_in_order`
-  at 40 cycles of latency growing 27.1% on seed 8 (Verilator), past the 25%.
-  The host read bound is kept in the host mux alone, so a data read that does
-  not fit stays offered in the DMA unit's read address arbiter and holds the
-  PRP list reads behind it, which stalls the resolver for every namespace.
-  Offering only reads that fit in the room left, which changes `cbg_prp_dma`
-  and needs its layout again, met the target on all 16 probe runs with a
-  bound of 96 beats (worst 24.4%) and is not built.
 - The flash model keys its runs of media errors by operation and block, so
   two commands of one operation on one block in flight together share one
   run, and its record of which command failed after its retries can then
@@ -320,14 +313,15 @@ Features not built, failing tests and open checks:
   zero in this testbench.
 
 Design limits:
-- The bound of 128 outstanding host read beats that keeps SQE fetches from
-  waiting behind data also limits the data rate with a host that answers
-  reads in order. At most two 4 KiB reads are outstanding, so by that
-  reasoning (not measured) unique writes fall below 21 bytes per cycle once
-  such a host's read latency passes about 320 cycles. With the bound at 96
-  in a trial, `ct_isolation` missed its 5% bound on the other domain's 99th
-  percentile (17,785 against 16,756 cycles), so a lower bound is not
-  offered.
+- The host read bound learns the host's latency only from reads whose first
+  beat follows an idle cycle of the read channel. While read beats stream
+  with no gap, every sample is dropped, so after a host speeds up in
+  mid-stream the bound stays at its higher value, and SQE fetches wait
+  behind more data beats, until the channel idles. A host that slows down
+  leaves idle cycles under the old bound, so the bound follows it. The
+  estimate is capped at 992 cycles, so with reads answered later than about
+  3,000 cycles the bound of 1,024 beats would hold unique writes below 21
+  bytes per cycle (by the same reasoning as the bound, not measured).
 - A Dataset Management command over SGL holds one chunk buffer of its
   namespace from the head of its queue until its last range is used. Its
   move gives the buffer back and tries again when the namespace's buffer
