@@ -740,8 +740,8 @@ module cbg_prp_dma
       host_ar_valid |-> 32'(host_ar.len) < 32'(host_ar_room))
   else $error("read address offered past the host read room");
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_ar_valid |-> 32'(host_ar.len) < Cfg.HostReadBeats)
-  else $error("read longer than the host read room can hold");
+      host_ar_valid |-> 32'(host_ar.len) < 4096 / LineBytes)
+  else $error("read longer than one 4 KiB page");
   assert property (@(posedge clk) disable iff (!rst_n)
       host_r_valid && !to_data && !to_sgl_data |-> host_r_ready)
   else $error("list read data stalled");
