@@ -271,7 +271,11 @@ Tests
        end with Data Transfer Error, and the rest of the data reads back.
    * - media_errors
      - About one flash operation in eight fails 1, 2 or 3 times in a row.
-       Only triple failures reach the host, each exactly once.
+       Only triple failures reach the host, each exactly once. Then one
+       write and one read alone for each run of 1, 2 and 3 failures: the
+       flash model's record reaches that attempt and no further, and the
+       command succeeds, or after three ends with Write Fault or
+       Unrecovered Read Error.
    * - write_fua, flush_durable
      - The L2P entry of a FUA write, or of every write completed before a
        Flush, is in DRAM at the completion, without a clean.

@@ -338,7 +338,10 @@ class cbg_top_tests;
     env.quiesce_and_check();
   endtask
 
-  // Media errors on one try in eight; three in a row reach the host
+  // Media errors on one try in eight; three in a row reach the host. Then one
+  // write and one read alone for each run of 1, 2 and 3 failed attempts, so
+  // that each run is met whatever the random traffic drew: a run of 1 or 2 is
+  // recovered by the retries, a run of 3 ends the command with its status.
   task media_errors();
     env.flash.media_error_percent = 12;
     env.image.expect_indexed = 1;
@@ -346,6 +349,47 @@ class cbg_top_tests;
     env.random_traffic(64, 8, 60, 0, 20, 128, 2);
     env.quiesce_and_check();
     env.sb.check_faults_claimed();
+    env.flash.media_error_percent = 0;
+    for (int run = 1; run <= 3; run++) begin
+      media_run(cbg_pkg::FlashWrite, run, 1024 + 8 * run);
+      media_run(cbg_pkg::FlashRead, run, 1536 + 8 * run);
+    end
+    env.flash.attempts_weight = '{50, 30, 20};
+    env.quiesce_and_check();
+    env.sb.check_faults_claimed();
+  endtask
+
+  // One command whose every flash access fails `run` times in a row: the
+  // model's record must show attempts 1 to `run` of that operation, and the
+  // command ends with success, or with its media status after three
+  task media_run(cbg_pkg::flash_op_e op, int unsigned run, longint unsigned slba);
+    cbg_host_cmd cmd;
+    int unsigned faults_before;
+    int unsigned deepest = 0;
+    content_t contents[$] = '{unique_content()};
+    if (op == cbg_pkg::FlashRead) begin
+      env.write_chunks(1, 1, slba, contents);
+      env.quiesce_and_check();
+    end
+    faults_before = env.flash.faults.size();
+    env.flash.attempts_weight = '{run == 1 ? 100 : 0, run == 2 ? 100 : 0, run == 3 ? 100 : 0};
+    env.flash.media_error_percent = 100;
+    cmd = (op == cbg_pkg::FlashWrite) ? env.make_write(1, 1, slba, contents) :
+        env.make_read(1, 1, slba, 1);
+    env.host.submit(cmd);
+    env.wait_all_done();
+    env.flash.media_error_percent = 0;
+    for (int i = faults_before; i < env.flash.faults.size(); i++) begin
+      if (env.flash.faults[i].op == op && !env.flash.faults[i].corrupt &&
+          env.flash.faults[i].attempt > deepest)
+        deepest = env.flash.faults[i].attempt;
+    end
+    expect_equal($sformatf("deepest failed attempt of op %0d with runs of %0d", op, run), deepest,
+                 run);
+    expect_equal($sformatf("status of op %0d after a run of %0d", op, run), cmd.status,
+                 run < 3 ? cbg_pkg::StsSuccess :
+                 op == cbg_pkg::FlashWrite ? cbg_pkg::StsWriteFault :
+                 cbg_pkg::StsUnrecoveredRead);
   endtask
 
   // A FUA write's L2P entry is in DRAM at its completion, without a clean
