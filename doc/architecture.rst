@@ -105,10 +105,11 @@ Shared blocks (FIFOs, skid buffers, arbiters, RAM wrappers and the host AXI
 mux) are in ``rtl/common``. The host AXI mux joins the DMA unit and the fetch
 and completion units on the host port. It bounds the read beats that the DMA
 unit has outstanding, because a host that answers reads in order would
-otherwise make an SQE fetch wait behind up to 4,096 data beats. The bound is
-the host's measured read latency plus 32 beats (64 to ``HostReadBeats``,
-1,024), so a fast in-order host holds few beats ahead of a fetch while a slow
-host still streams data at full rate. Every unit takes the configuration struct
+otherwise make an SQE fetch wait behind up to 4,096 data beats. The bound
+follows the host's measured read latency, as the interface specification
+gives it (Host DMA), up to ``HostReadBeats``, so a fast in-order host holds
+few beats ahead of a fetch while a host with several hundred cycles of
+latency still keeps the write path busy. Every unit takes the configuration struct
 ``cbg_cfg_t`` and its message structs as parameters from ``cbg_pkg``. The full
 configuration has 24 engines, 256 buffers, 256 tags and a 256 KiB cache. The
 layout configuration, used for place and route, has 4 engines, 32 buffers, 64

@@ -120,25 +120,24 @@ keeps 8E as an integer F, sets F to F - floor(F/8) + S for each later
 sample, and uses E = floor(F/8). The new E is in use from the second cycle
 after the sample's first beat.
 
-The bound is E + 32 beats, but never below 64, so it lies between 64 and
-1,024 (``HostReadBeats`` in the configuration). It is 64 until the first
-sample that counts, and it follows E one cycle later. A fall of the bound waits while a
+The bound B is E + 32 beats, but never below 64, so it lies between 64 and
+1,024 (``HostReadBeats`` in the configuration). B is 64 until the first
+sample that counts and follows E one cycle later. A fall of B waits while a
 DMA read address that fits is offered inside the block and not yet taken,
 and every read address passes a register of two entries on its way to the
-pins. The DMA unit offers a read only when its beats fit within the bound at
-the time it is taken inside. Seen at the pins, this means that when a read address on
-IDs 0 to 127 is taken, the beats outstanding on those IDs at the start of
-that cycle, plus its own, are at most the largest bound (as E + 32, at least
-64, one cycle after E) of any cycle from the one in which the read address
-on those IDs three before it was taken. At other times the count only
-falls.
+pins. The DMA unit offers a read only when its beats fit within B at the
+time it is taken inside. Seen at the pins, this means that when a read
+address on IDs 0 to 127 is taken, the beats outstanding on those IDs at the
+start of that cycle, plus its own, are at most the largest B of any cycle
+from the one in which the read address on those IDs three before it was
+taken. At other times the count only falls.
 
 With a host that answers every read 40 cycles after its address, E settles
-at 40 and the bound at 72 beats, so an SQE fetch that follows a stream of
-data reads waits at most about 32 cycles beyond the host's own latency. At
-400 cycles the bound is 432 beats, about seven 4 KiB reads. While read
-beats stream with no idle cycle between them, every sample is dropped, so E
-keeps its value until the read channel idles.
+at 40 and B at 72 beats. An SQE fetch is then answered at most about 72
+cycles after the host's own latency, and about 32 cycles after it while data
+reads stream steadily. At 400 cycles B is 432 beats, six 4 KiB reads and
+some list reads. While read beats stream with no idle cycle between them,
+every sample is dropped, so E keeps its value until the read channel idles.
 
 The block never waits for AWREADY before it asserts WVALID, and the W beats
 of a burst may reach the host ahead of its AW. A host may therefore hold

@@ -68,12 +68,11 @@ for the same seed.
    * - Host read bound checker
      - Watches the host AR and R pins and rebuilds from them the read latency
        estimate and the bound of the interface specification (section "Host
-       DMA"), counting the beats of IDs 0 to 127. When a read address on
-       those IDs is taken, the beats outstanding at the start of the cycle
-       plus its own must not exceed the largest bound of any cycle since the
-       counted address three before it. The checker also fails more than
-       ``HostReadBeats`` (1,024) beats outstanding, an eighth read
-       outstanding on one ID and a beat on an ID with no read outstanding.
+       DMA"), counting the beats of IDs 0 to 127, and checks the rule given
+       there for the beats outstanding at each read address on those IDs.
+       The checker also fails more than ``HostReadBeats`` beats
+       outstanding, an eighth read outstanding on one ID and a beat on an
+       ID with no read outstanding.
        It runs in every top-level test, and any violation fails the test.
    * - DRAM model
      - 256-bit AXI4 slave with settable latency (60 cycles by default) and

@@ -111,9 +111,10 @@ each was measured on.
   hold AWREADY until they see write data, even only together with the first
   beat of that address's own burst.
 - PRP list, SGL list and data reads keep a bound on their beats outstanding
-  at the host that follows its measured read latency (latency plus 32 beats,
-  64 to 1,024), so a host that answers reads in order returns few data beats
-  ahead of an SQE fetch, and a slow host still streams data at full rate.
+  at the host that follows its measured read latency, so a host that answers
+  reads in order returns few data beats ahead of an SQE fetch, and a host with
+  several hundred cycles of read latency still keeps the write path at full
+  rate.
 
 ## Build and test
 
@@ -181,7 +182,7 @@ target that produced it. Requirements' targets are shown as given there.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | On one namespace, over 384 completions after the first 320: with the host answering reads after 20 to 120 cycles, reordered across IDs, 23.25 bytes per cycle in both simulators; in order after 400 cycles (write responses after 20), 23.27 in both; in order after 300, 23.26 (simulator) and 23.27 (Verilator); reordered after 200 to 600, 23.29 and 23.27. On four namespaces of two queues each, over 150 completions after the first 50: in order after 40 cycles, 23.69 in both; in order after 400, 23.52 in both; reordered after 200 to 600, 23.56 and 23.85. All on 9204bef | `make test`, top `perf_unique_writes` |
+| Unique 4 KiB writes, 8 queues at depth 32, DRAM at 60 cycles, back end at full rate | at least 21 bytes per cycle | On one namespace, over 384 completions after the first 320: with the host answering reads after 20 to 120 cycles, reordered across IDs, 23.25 bytes per cycle in both simulators; in order after 400 cycles (write responses after 20), 23.27 in both; in order after 300, 23.26 (simulator) and 23.27 (Verilator); reordered after 200 to 600, 23.29 and 23.27. On four namespaces of two queues each, write responses after 20 cycles, over 150 completions after the first 50: reads in order after 40 cycles, 23.69 in both; in order after 400, 23.52 in both; reordered after 200 to 600, 23.56 and 23.85. All on 9204bef | `make test`, top `perf_unique_writes` |
 | Unique 4 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.28 and 23.24 (simulator), 23.27 and 23.28 (Verilator), with SGL1 a Data Block and a Last Segment of two Data Blocks | `make test`, top `perf_unique_writes_sgl` |
 | Unique 32 KiB writes through SGL, all eight queues on one namespace, otherwise as above | at least 21 bytes per cycle | 23.27 and 23.24 (simulator), 23.27 and 23.25 (Verilator), with SGL1 a Last Segment of eight Data Blocks and a chain of four segments of two | `make test`, top `perf_unique_writes_sgl_32k` |
 | 99th-percentile 4 KiB read latency at depth 4 through SGL, against PRP | | 629 against 645 cycles (simulator), 625 against 627 (Verilator) | `make test`, top `perf_unique_writes_sgl` |
@@ -202,18 +203,20 @@ target that produced it. Requirements' targets are shown as given there.
 | Host write stream from chunk buffers, 48 Reads of 32 KiB | | 63.0 bytes per cycle | `make test`, `prp_dma` `throughput` |
 | Metadata cache hits | | one per cycle | `make test`, `meta_cache` `hit_throughput` |
 | LZ4 unit, 24 engines busy on incompressible chunks | 23 bytes per cycle (the plan's budget) | 57.5 bytes per cycle, all answered raw; compressed sizes equal to `LZ4_compress_default`'s on repeated and periodic chunks and about 6% larger on text-like ones (ratio 1.82 against 1.93), every result decoded by `LZ4_decompress_safe` | `make test`, `lz4` `throughput`, `kinds` |
-| Line and branch coverage of the RTL | 90% | 99.5% of lines (7,057 of 7,092), 98.7% of branches (2,691 of 2,726), the LZ4 unit at 96.6% and 93.4%, all 8 test-plan cover points hit, from the 526 passing Verilator runs of the two-core `.ci/run` of 3e47677 (the target failed there only because `wrr_urgent` failed, now a known failure) ; the eight-core run of bf021ab merged its 545 passing Verilator runs to 99.5% of lines (7,045 of 7,080) and 98.7% of branches (2,682 of 2,716), all 8 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.5% of lines (7,057 of 7,092), 98.7% of branches (2,691 of 2,726), the LZ4 unit at 96.6% and 93.4%, all 8 test-plan cover points hit, from the 526 passing Verilator runs of the two-core `.ci/run` of 3e47677 (the target failed there only because `wrr_urgent` failed, now a known failure) ; the eight-core run of bf021ab merged its 545 passing Verilator runs to 99.5% of lines (7,045 of 7,080) and 98.7% of branches (2,682 of 2,716), all 8 cover points hit; the eight-core run of 295fc3d merged its 591 passing Verilator runs to 99.5% of lines (7,103 of 7,138) and 98.8% of branches (2,706 of 2,740), all 8 cover points hit | `make coverage` |
 | Full configuration, synthesis at the ASAP7 slow corner, 3.0 ns | 333 MHz | release: 1.44 million cells, 321,211 flops, 405 macros, 726,929 square micrometres, layout estimate met by 49 ps; with SGL (3ac5a10): 1.61 million cells, 361,265 flops, 438 macros, 760,829 square micrometres, met by 45 ps; after the later SGL work (94c3bac): 1.67 million cells, 373,503 flops, 457 macros, 773,248 square micrometres, met by 23 ps; with the read bound that follows the host's latency (9204bef, two threads): 1.68 million cells, 374,090 flops, 457 macros, 774,706 square micrometres, met by 2 ps, on the back end's dispatcher counts | `make synth-full` |
-| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst`; after the later SGL work, `prp_dma` and `qos` (3e47677) and `sha_farm` and the LZ4 unit on its own (94c3bac) were laid out again and pass every check (least setup slack +105 ps in `prp_dma`, least hold slack +12 ps at BC in `qos`, `sha_farm` and `lz4`), and the other eight units were not rerun; after the port fixes, `cq_post`, `qos` and the LZ4 unit (5a1b5ed) were laid out again and pass every check (least setup slack +399 ps in `qos`, least hold slack +11 ps at BC in `cq_post`), and the other eight units were not rerun; with the DMA unit's read address masks, `prp_dma` (9204bef) was laid out again and passes every check (setup +137 ps and hold +2 ps at WC, hold +7 ps at BC), and the other ten units were not rerun | `make pnr` |
-| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset, and on 1,193,901 cells of 3e47677 with the testbench of 1e03be5, which expects the layout configuration's build register, and on 1,190,989 cells of 0161160 with the host read limit, and on 1,185,971 cells of 9204bef, whose read bound follows the host's latency | `make pnr` |
+| Layout, per unit at the layout configuration, both corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | one `make pnr` call passes over all eleven units: each routes every net with no DRC violation, meets setup (worst +188 ps, `index`) and hold (worst +3 ps at BC, `qos`) at both corners, and is proved equal to its RTL; with SGL (3ac5a10) `sq_fetch` and `prp_dma`, the two units it changes, were laid out again and pass every check (least setup slack +178 ps in `prp_dma`, least hold slack +7 ps at BC in `sq_fetch`), the other nine were not rerun; see `syn/README.rst`; after the later SGL work, `prp_dma` and `qos` (3e47677) and `sha_farm` and the LZ4 unit on its own (94c3bac) were laid out again and pass every check (least setup slack +105 ps in `prp_dma`, least hold slack +12 ps at BC in `qos`, `sha_farm` and `lz4`), and the other eight units were not rerun; after the port fixes, `cq_post`, `qos` and the LZ4 unit (5a1b5ed) were laid out again and pass every check (least setup slack +399 ps in `qos`, least hold slack +11 ps at BC in `cq_post`), and the other eight units were not rerun; with the DMA unit's read address masks, `prp_dma` (9204bef) was laid out again and passes every check (setup +137 ps and hold +2 ps at WC, hold +7 ps at BC), and the other ten units were not rerun | `make pnr`, `make pnr-prp_dma` |
+| Gate-level test of the layout top's synthesized netlist from x | passes | `first_cycle_access` passes on 992,018 cells (release) and on 1,150,654 cells with SGL (3ac5a10), every control output known after reset, and on 1,193,901 cells of 3e47677 with the testbench of 1e03be5, which expects the layout configuration's build register, and on 1,190,989 cells of 0161160 with the host read limit, and on 1,185,971 cells of 9204bef, whose read bound follows the host's latency | `make pnr`, `make pnr-gate` |
 | Protocol models | | the four runs of the message model pass with failed writes waiting for their turn in the chain, the largest in 276 s of its 300 s limit on a loaded machine; the models were not run again for this release, whose changes lie outside the protocol; the extent store's message model, run ahead of its RTL, passes its eleven runs (the largest 2.3 million states in 100 s) and each of its four runs with a rule removed finds its counterexample | `make model` |
 | Formal proofs | | 8 of 8 pass in 50 s on two cores: digest table, SQ arbiter, chunk-buffer bank wait and host mux write order (wired and registered, with the bound on W waiting for AW) by full proofs; free ring past a wrap, and the wait bounds of the SHA, namespace and back-end dispatchers, by k-induction at small sizes (see `formal/README.rst`) | `make formal` |
 | Mutants | 30 one-line faults, each killed, or proved equivalent and waived (at most two), and a share for later RTL | 42 rows (29 of the release's draws, since M15's line left the write engine, 5 over the SGL blocks, since M43's line left the walker, 4 over the namespace queues, the range-list move and the walker's list reads, M52 among them in place of M43, and 4 over the LZ4 unit): 40 killed and 2 waived, M11 with its equivalence proof and M38 with a proof that no longer passes (see the known issues); the whole table ran on bf14200 (39 killed, M43 line-gone, 2 waived) and M52 alone on 25abd37 (killed) ; the whole table ran again on bf021ab: 40 killed and 2 waived | `make mutants` |
-| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 98.5 minutes pinned to two cores with taskset on a clean clone of 3e47677, nothing else on those cores (lint 26 s, test 5,682 s, elab 3 s, coverage 8 s, formal 50 s, mutants 145 s), against 70 minutes before SGL; `make test` and `make coverage` failed there only on `wrr_urgent`, and `make mutants` on M47 (which named a test that never queues a prefetch, since changed) and M43 (line gone, since retired); the CI run that landed the release revision took 1,505 s on eight cores, and one of 2dae88f with SGL 40 minutes on eight cores beside a layout call; an eight-core run of bf021ab on a clean clone took about 19 minutes (lint 11 s, test 1,033 s, elab 1 s, coverage 6 s, formal 12 s, mutants 27 s) and failed only on `ct_isolation`, with the host read bound then at 96 beats, and therefore in `make coverage` | `.ci/run` |
+| CI run (`.ci/run`) | 30 minutes on eight cores, 60 minutes on two | 98.5 minutes pinned to two cores with taskset on a clean clone of 3e47677, nothing else on those cores (lint 26 s, test 5,682 s, elab 3 s, coverage 8 s, formal 50 s, mutants 145 s), against 70 minutes before SGL; `make test` and `make coverage` failed there only on `wrr_urgent`, and `make mutants` on M47 (which named a test that never queues a prefetch, since changed) and M43 (line gone, since retired); the CI run that landed the release revision took 1,505 s on eight cores, and one of 2dae88f with SGL 40 minutes on eight cores beside a layout call; an eight-core run of bf021ab on a clean clone took about 19 minutes (lint 11 s, test 1,033 s, elab 1 s, coverage 6 s, formal 12 s, mutants 27 s) and failed only on `ct_isolation`, with the host read bound then at 96 beats, and therefore in `make coverage`; an eight-core run of 295fc3d on a clean clone passed every target in 18 minutes (lint 12 s, test 1,041 s, elab 2 s, coverage 5 s, formal 11 s, mutants 26 s) | `.ci/run` |
 
 The rows that name revision 9204bef were measured on its RTL, in both
 simulators with the seeds of `dv/top/tests.txt`; those that name 0161160
-were measured there. The other
+were measured there. The eight-core `.ci/run` of 295fc3d, with the same RTL
+and the later top-level checker and tests, gave the same performance
+figures in both simulators. The other
 performance, coverage and CI figures come from the two-core `.ci/run` of
 revision 3e47677 on a clean clone, whose RTL differs from this revision's in
 the SHA and LZ4 farms' shared read port (the new SHA farm RTL was proved
@@ -304,24 +307,29 @@ Features not built, failing tests and open checks:
   be wrong. A retry after a recovered run now always succeeds in the model,
   so a run never starts on a retry.
 - The in-order read-isolation test uses its host's fixed latency for write
-  responses as well, except on two of its lines. Its reader's 99th
-  percentile alone (747 cycles at 100 cycles of latency) is higher than in a
-  run where only reads are fixed (704 to 736), so the growth it reports is
-  smaller than such a host would show with faster write responses.
+  responses as well, except on two of its lines. At 100 cycles its reader's
+  99th percentile alone is then 747 cycles, against 705 (simulator) and 725
+  (Verilator) with write responses at 20 to 120 cycles, so its growth is
+  taken from a higher base. The growth came out at +10.0% against +8.5% in
+  the simulator, but at +7.9% against +10.2% in Verilator, so with faster
+  write responses it can be larger.
+- The interface specification includes the register map under a heading of
+  the same name, so docutils reports the target "registers" twice and its
+  two links to the register map do not resolve.
 - The bucket test `bucket_rate_change` takes the byte bucket below zero
   with a 32 KiB write, because 24 writes of 4 KiB did not take it below
   zero in this testbench.
 
 Design limits:
-- The host read bound learns the host's latency only from reads whose first
-  beat follows an idle cycle of the read channel. While read beats stream
-  with no gap, every sample is dropped, so after a host speeds up in
+- The host read bound learns the host's latency only between bursts of read
+  beats (interface specification, Host DMA). After a host speeds up in
   mid-stream the bound stays at its higher value, and SQE fetches wait
-  behind more data beats, until the channel idles. A host that slows down
-  leaves idle cycles under the old bound, so the bound follows it. The
-  estimate is capped at 992 cycles, so with reads answered later than about
-  3,000 cycles the bound of 1,024 beats would hold unique writes below 21
-  bytes per cycle (by the same reasoning as the bound, not measured).
+  behind more data beats, until the read channel idles. A host that slows
+  down leaves idle cycles under the old bound, so the bound follows it.
+- With at most 1,024 read beats outstanding, a host that answers reads L
+  cycles after their address returns at most 1,024 x 64 / (L + 64) bytes
+  per cycle, so above about 3,000 cycles unique writes would fall below 21
+  bytes per cycle. This is reasoned, not measured.
 - A Dataset Management command over SGL holds one chunk buffer of its
   namespace from the head of its queue until its last range is used. Its
   move gives the buffer back and tries again when the namespace's buffer
