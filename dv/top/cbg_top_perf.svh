@@ -314,19 +314,20 @@
     env.quiesce_and_check();
   endtask
 
+  function string cycles_text(int unsigned low, int unsigned high);
+    if (low == high) return $sformatf("%0d cycles", low);
+    return $sformatf("%0d to %0d cycles", low, high);
+  endfunction
+
   function string host_reads();
-    string latency = env.host_axi.latency_min == env.host_axi.latency_max ?
-        $sformatf("%0d cycles", env.host_axi.latency_min) :
-        $sformatf("%0d to %0d cycles", env.host_axi.latency_min, env.host_axi.latency_max);
+    string order = env.host_axi.in_order ? "in order" : "reordered across IDs";
+    string latency = cycles_text(env.host_axi.latency_min, env.host_axi.latency_max);
     if (env.host_axi.read_latency_set) begin
-      string read_latency = env.host_axi.read_latency_min == env.host_axi.read_latency_max ?
-          $sformatf("%0d cycles", env.host_axi.read_latency_min) :
-          $sformatf("%0d to %0d cycles", env.host_axi.read_latency_min,
-                    env.host_axi.read_latency_max);
-      return {env.host_axi.in_order ? "in order" : "reordered across IDs", " after ",
-              read_latency, ", write responses after ", latency};
+      return {order, " after ",
+              cycles_text(env.host_axi.read_latency_min, env.host_axi.read_latency_max),
+              ", write responses after ", latency};
     end
-    return {env.host_axi.in_order ? "in order" : "reordered across IDs", " after ", latency};
+    return {order, " after ", latency};
   endfunction
 
   // The read-isolation target with a host that answers reads in the order

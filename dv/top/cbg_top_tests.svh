@@ -343,6 +343,7 @@ class cbg_top_tests;
   // that each run is met whatever the random traffic drew: a run of 1 or 2 is
   // recovered by the retries, a run of 3 ends the command with its status.
   task media_errors();
+    int unsigned weights[3] = env.flash.attempts_weight;
     env.flash.media_error_percent = 12;
     env.image.expect_indexed = 1;
     env.bring_up(2);
@@ -354,7 +355,7 @@ class cbg_top_tests;
       media_run(cbg_pkg::FlashWrite, run, 1024 + 8 * run);
       media_run(cbg_pkg::FlashRead, run, 1536 + 8 * run);
     end
-    env.flash.attempts_weight = '{50, 30, 20};
+    env.flash.attempts_weight = weights;
     env.quiesce_and_check();
     env.sb.check_faults_claimed();
   endtask
